@@ -1,0 +1,80 @@
+# ============================================================================
+# Makefile
+# Lint, simulation, elaboration and synthesis entry points
+# ============================================================================
+
+SHELL     := /bin/bash
+BUILD     ?= build
+JOBS      ?= $(shell nproc)
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+
+RTL_F     := rtl/macl.f
+MODELS_F  := rtl/models/models.f
+WAIVERS   := rtl/lint/verilator_waivers.vlt
+
+# Simulation: random initial state, assertions on
+SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+             --x-assign unique --x-initial unique -O3 \
+             --output-split 20000 -j $(JOBS) -CFLAGS -O2
+
+.PHONY: all lint test elab synth mutants clean
+all: lint test elab
+
+# ----------------------------------------------------------------------------
+# Benches and tests
+# ----------------------------------------------------------------------------
+# Each dv fragment appends a bench name to BENCHES, sets <bench>_TOP,
+# <bench>_SRCS, <bench>_FLAGS and appends bench:test:seed triples to TESTS.
+BENCHES :=
+TESTS   :=
+include $(sort $(wildcard dv/*.mk dv/*/*.mk))
+
+define BENCH_RULES
+$(BUILD)/sim/$(1)/V$($(1)_TOP): $$(shell cat $(RTL_F) rtl/*/*.f 2>/dev/null | grep -v '^[-+]') $$(filter-out -%,$$($(1)_SRCS)) $$($(1)_DEPS)
+	@mkdir -p $(BUILD)/sim/$(1)
+	$(VERILATOR) $(SIM_FLAGS) $$($(1)_FLAGS) --top-module $($(1)_TOP) \
+	  --Mdir $(BUILD)/sim/$(1) -o V$($(1)_TOP) $$($(1)_SRCS) > $(BUILD)/sim/$(1)/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/sim/$(1)/build.log; exit 1)
+bench-$(1): $(BUILD)/sim/$(1)/V$($(1)_TOP)
+endef
+$(foreach b,$(BENCHES),$(eval $(call BENCH_RULES,$(b))))
+
+# Run a subset with: make test TESTS_FILTER=<regex>
+TESTS_FILTER ?= .
+test:
+	@BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_tests.sh "$(TESTS_FILTER)" $(TESTS)
+
+# ----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on each shipped file list
+# ----------------------------------------------------------------------------
+lint:
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(RTL_F) --top-module macl_top
+	$(SLANG) -q --top macl_top -f $(RTL_F)
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) +incdir+rtl/include -f $(MODELS_F) --top-module fakeregfile_64x64
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) +incdir+rtl/include -f $(MODELS_F) --top-module fakeram7_2048x39
+	$(SLANG) -q -f $(MODELS_F)
+
+# ----------------------------------------------------------------------------
+# Elaboration in Yosys: shipped and formal-size builds
+# ----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/formal.log -c syn/elab.tcl -- formal
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/shipped.log -c syn/elab.tcl -- shipped
+
+# ----------------------------------------------------------------------------
+# Synthesis and timing (OpenROAD flow, ASAP7), outside CI
+# ----------------------------------------------------------------------------
+synth:
+	$(MAKE) -C syn synth
+
+mutants:
+	dv/scripts/mutants.sh run
+
+clean:
+	rm -rf $(BUILD)
+
+print-top-%:
+	@echo $($*_TOP)

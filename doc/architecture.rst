@@ -1,0 +1,225 @@
+=================================
+Motala-ACL Architecture
+=================================
+
+1 Design
+========
+
+Motala-ACL implements the StrideBV search of "A Scalable and Modular
+Architecture for High-Performance Packet Classification" (Section 3) with the
+explicit range search of its Section 4, in the parallel low-latency
+arrangement of its Fig. 5. Every 4-bit stride of the stride vector
+(interface specification, Section 5) addresses its own stride table. A table
+word is a vector with one bit per rule, and the vectors read for one key are
+ANDed, so a surviving bit marks a rule that matches every stride. Degree-4
+pipelined priority encoders pick the lowest matching rule of every module of
+R rules, and a global resolver picks the lowest module hit and fetches the
+32-bit action word.
+
+Every stride is looked up in the same cycle, so latency does not depend on key
+width, and the pipeline has no data-dependent stall. A key is accepted per
+cycle and its result is offered exactly 16 cycles later.
+
+2 Units
+=======
+
+Table 1 lists the units and their modules.
+
+.. table:: Table 1. Units
+
+   ===========================  ======================  ==========================================
+   Unit                         Module                  Function
+   ===========================  ======================  ==========================================
+   Key front end                macl_key_frontend       Intake, credits, forced bubbles, stride
+                                                        vectors, table addresses
+   Range checker bank           macl_range_bank         2 x 16 checkers, shadow and active bounds
+   Stride table array           macl_stride_bank        84 tables of 17 x R bits per bank
+   Match-vector reduction       macl_match_reduce       Group AND, module vectors, overrides,
+                                                        readback tap, two priority encoders
+   Global resolver              macl_resolver           Lowest hit, action memory, result buffer
+   Rule update engine           macl_update_engine      Commit, override entries, write-back,
+                                                        readback, initialization
+   Control and status           macl_csr                AXI4-Lite registers, doorbell, interrupt
+   ===========================  ======================  ==========================================
+
+Shared blocks are the package ``macl_pkg``, the assertion macros
+``macl_assert.svh``, the RAM wrappers ``macl_ram_1r1w`` and ``macl_ram_1rw``,
+the FIFO ``macl_fifo``, the delay line ``macl_delay`` and the reset
+synchronizer ``macl_reset_sync``.
+
+3 Pipeline
+==========
+
+Table 2 gives the stage map. Edge numbers count clock edges after the edge
+that completes the key handshake. A signal "at stage S" is held in a register
+loaded on edge S, or is derived from such registers, and belongs to the
+lookup or bubble that occupies stage S. A unit that consumes a signal at stage
+S combines it with its own stage-S data and registers the result on edge S+1.
+
+.. table:: Table 2. Pipeline stages
+
+   ====  =====  ======================================================================
+   Edge  Stage  Work
+   ====  =====  ======================================================================
+   1     K1     Key, type, flag and tag registered; checker compares on the K1 ports
+   2     K2     Checker hits registered; stride vectors formed from K2 registers
+   3     K3     Table addresses and read enables, bank modes, override snapshot,
+                slot operation of the update engine
+   4     T0     Addresses replicated near the tables, probe addressing muxed in
+   5     T1     Tables sample the read address, or the write of a slot
+   6     R1     AND of the tables of each group (0 to V4-1, V4 to 2V4-1, 2V4 to V6-1)
+                with valid table V6 folded into the first group
+   7     R2     Module vectors by mode, search enable, bank flush, override row masks;
+                readback tap before the masks
+   8-11  P1-P4  Degree-4 priority encoders, R to 1, at most two levels per stage
+   12    G      Lowest hit over the four module results and the override candidate
+   13    A1     Action memory samples the index, or the action access of a slot
+   14    A2     Action word registered; override action or default action applied
+   15    O      Result written into the result buffer
+   16    Out    Earliest result handshake
+   ====  =====  ======================================================================
+
+Configuration is sampled once per lookup and then travels with it: checker
+bounds in the K1 to K2 compare, bank modes and the override snapshot at K3,
+the default action at A2. Commands commit one per cycle at most, and the
+checker and override sampling points are one edge apart, so every lookup sees
+a prefix of the command sequence.
+
+4 Unit boundaries
+=================
+
+Table 3 lists the signals that cross unit boundaries with their stage. The
+port names are those of ``macl_top``.
+
+.. table:: Table 3. Internal interfaces
+
+   ======================  ===============  ========  =================================================
+   Signal                  From -> to       Stage     Meaning
+   ======================  ===============  ========  =================================================
+   sport_k1, dport_k1      front -> range   K1        Ports of the K1 key
+   src_hit_k1, dst_hit_k1  range -> front   K1        Combinational hits against the active bounds
+   k2_valid, k2_type,      front -> engine  K2        K2 lookup present, its type and stride vector
+   k2_strides                                         (IPv4 in the low bits, upper bits 0)
+   slot_req                engine -> front  -         Engine needs slots; front end forces bubbles
+   bank_mode               engine -> front  -         Mode of each bank after all commits
+   ctx_k3                  front -> top     K3        Lookup context; delayed in the top to R1 and P4
+   tbl_addr_k3, tbl_ren    front -> table   K3        Read word (0 to 15) and enable of every table
+   tbl_wr_k3               engine -> table  K3        Table write of a slot, one per bank
+   probe_k3                engine -> table  K3        Probe of a slot: probed table reads ``word``,
+                                                      every other table of the bank reads word 16
+   tbl_rdata_t1            table -> reduce  T1        Read data of every table
+   ctx_r1.search/mode      top -> reduce    R1        Bank searched by this lookup, bank mode
+   ovr_mask_r1, flush_r1   engine -> reduce R1        Rows to mask, bank flush
+   probe_r1                engine -> reduce R1        Probe of the slot at R1 (bank, mode, module, row)
+   tap_valid/bit_r2        reduce -> engine R2        Probed bit, before masks and flush
+   mod_hit/row_p4          reduce -> resolv P4        Lowest hit of each module
+   ctx_p4                  top -> resolv    P4        Lookup context
+   ovr_cand_p4             engine -> resolv P4        Best override candidate index
+   act_op_g                engine -> resolv G         Action write or read of a slot
+   ovr_act_a1              engine -> resolv A1        Override actions, at most one per index
+   act_rvalid/rdata_a2     resolv -> engine A2        Action read by a slot
+   cmd, cmd_resp           csr <-> engine   -         Doorbell command and its response
+   bounds_wr               csr -> range     -         Shadow bound write
+   chk_commit              engine -> range  -         Copy shadow bounds to active
+   ======================  ===============  ========  =================================================
+
+A slot is a pipeline position with no lookup. The engine sees one entering K3
+when ``k2_valid`` is low and attaches at most one operation to it: a table
+write for each bank, or a probe, and an action access. The operation is
+registered at K3 with the context of the slot, and the engine delays its own
+copies to R1, G and A1 as Table 3 requires.
+
+5 Update override
+=================
+
+The engine holds QueueDepth entries in commit order. An entry is created at
+the doorbell of Write rule, Delete rule, Write action or Set bank mode and is
+released when its write-back is done. Write rule is compiled at commit into a
+ternary pattern over the stride vector (value and mask) for the mode of its
+bank. At K3 the engine forms a snapshot for the lookup entering K3.
+
+* An entry applies to the lookup when the lookup's type equals the entry's
+  mode and no younger Set bank mode of the entry's bank has committed.
+* Masking: a row is masked when an applying Write rule or Delete rule entry
+  names it. Masks are sent to R2 as the entry indices.
+* Candidate: for each index, the youngest applying Write rule or Delete rule
+  entry decides. If it is a Write rule whose pattern matches the lookup's
+  strides, the index is a candidate. The lowest candidate goes to G.
+* Action: for each index, the youngest applying Write rule or Write action
+  entry supplies the action. These go to A2 with their indices, and the
+  resolver uses one when its index wins.
+* Flush: a bank is flushed from the commit of a Set bank mode until its
+  write-back slot has passed K3. A flushed bank contributes no module hit.
+
+Deciding matching and actions separately keeps a Delete rule or a new rule in
+force when a Write action of the same index follows it.
+
+6 Write-back and slots
+======================
+
+Write-back takes the oldest entry and uses slots as they pass K3. Because the
+slot passes K3 after the entry was created, every lookup ahead of it has seen
+the entry, and every lookup behind it reads the written tables.
+
+* Write rule, 16 slots. Slot w writes word w of every stride table of the
+  module with the column of the rule set to the compiled bit of that table
+  (one-hot column mask). Slot 0 also clears the valid bit, slot 15 sets it.
+  One of the slots carries the action write to A1.
+* Delete rule, one slot: valid bit cleared.
+* Write action, one slot: action write.
+* Set bank mode, one slot: word 0 of both valid tables of the bank cleared
+  with all columns written. The flush ends with this slot.
+
+The entry is released on the edge that its last slot passes K3. Snapshots and
+override data travel with each lookup, so an entry's storage can be reused at
+once.
+
+After reset the engine uses two slots on both banks: word 16 of every table
+written to all ones, then word 0 of both valid tables written to zeros.
+``init_done`` then rises and keys are accepted.
+
+The engine raises ``slot_req`` while it has work. The front end then drops
+``key_ready_o`` for one cycle, at most once in BubbleSpacing cycles. Idle
+cycles serve the engine as well.
+
+7 Readback
+==========
+
+A probe reads one bit of the rule's column. The probed table reads the stride
+word and every other table of the bank reads its all-ones word 16, so the
+module vector bit of the row equals the probed bit. The tap at R2 takes that
+bit before masks and flush, using the mode recorded at the Read doorbell. A
+readback probes every word of every stride table of the module and word 0 of
+its valid table, and reads the action with an action access, then decodes the
+columns into the staging layout (interface specification, Section 10).
+
+For one stride with column c (bit w of c for word w), mask bit i is 1 when
+some w has ``c[w] != c[w xor 2^i]``, and the value is the lowest w with
+``c[w] = 1``, with bits under a 0 mask cleared. The checker group of a port
+names checker k when its mask has bit k set.
+
+Probes wait while an older entry of the same bank and row or an older Set bank
+mode of the bank is queued. A younger such entry at the head of the queue ends
+the readback as superseded. While write-back has work, probes get one slot
+after each entry written back.
+
+8 Memories
+==========
+
+Table 4 lists the memories and the ASAP7 macros behind the wrappers.
+
+.. table:: Table 4. Memories
+
+   ========================  ===========================  ====================  ================================
+   Memory                    Size                         Wrapper               ASAP7 mapping
+   ========================  ===========================  ====================  ================================
+   Stride and valid tables   2 x 84 x 17 words x 1,024    macl_ram_1r1w         16 fakeregfile_64x64 per table
+   Action memory             4,096 x 32                   macl_ram_1rw          2 fakeram7_2048x39
+   ========================  ===========================  ====================  ================================
+
+A wrapper uses a behavioral array in simulation, and the macros when
+``SYNTHESIS`` or ``MACL_MACRO_MODELS`` is defined and the array exceeds 4,096
+bits. The macro simulation models in ``rtl/models`` are written to the
+Liberty pin lists: writes overwrite under a bit mask, a read of the word
+being written returns X, and reads are registered. The result buffer, queue,
+bounds and readback registers are flip-flops.

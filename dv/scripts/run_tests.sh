@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_tests.sh
+# Build benches, run bench:test:seed triples, count results
+# ============================================================================
+set -u
+filter=$1
+shift
+build=${BUILD:-build}
+jobs=${JOBS:-4}
+mkdir -p "$build/logs"
+
+selected=()
+for t in "$@"; do
+  [[ $t =~ $filter ]] && selected+=("$t")
+done
+
+# build each bench once
+declare -A built
+for t in "${selected[@]}"; do
+  bench=${t%%:*}
+  [[ -n ${built[$bench]:-} ]] && continue
+  if make --no-print-directory "bench-$bench" > "$build/logs/build_$bench.log" 2>&1; then
+    built[$bench]=ok
+  else
+    built[$bench]=fail
+    tail -20 "$build/logs/build_$bench.log"
+  fi
+done
+
+run_one() {
+  local t=$1 bench test seed bin log top
+  IFS=: read -r bench test seed <<< "$t"
+  log="$build/logs/${bench}_${test}_${seed}.log"
+  top=$(make --no-print-directory -s print-top-"$bench")
+  bin="$build/sim/$bench/V$top"
+  if [[ ! -x $bin ]]; then
+    echo "FAIL $t (no binary)" > "$log.status"
+    return
+  fi
+  timeout 900 "$bin" +verilator+seed+"$seed" +verilator+rand+reset+2 +TEST="$test" +SEED="$seed" > "$log" 2>&1
+  local rc=$?
+  if [[ $rc -eq 0 ]] && grep -q "^TEST PASSED" "$log" && ! grep -qE "^TEST FAILED|%Error|Assertion failed" "$log"; then
+    echo "PASS $t" > "$log.status"
+  else
+    echo "FAIL $t (rc $rc, see $log)" > "$log.status"
+  fi
+}
+export -f run_one
+export build
+
+printf '%s\n' "${selected[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
+
+pass=0
+fail=0
+for t in "${selected[@]}"; do
+  IFS=: read -r bench test seed <<< "$t"
+  st="$build/logs/${bench}_${test}_${seed}.log.status"
+  line=$(cat "$st" 2>/dev/null || echo "FAIL $t (not run)")
+  echo "$line"
+  if [[ $line == PASS* ]]; then pass=$((pass + 1)); else fail=$((fail + 1)); fi
+done
+echo "$pass passed, $fail failed"
+[[ $fail -eq 0 ]]

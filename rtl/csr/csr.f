@@ -1,0 +1,1 @@
+rtl/csr/macl_csr.sv

@@ -1,0 +1,1 @@
+rtl/frontend/macl_key_frontend.sv

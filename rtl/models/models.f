@@ -1,0 +1,2 @@
+rtl/models/fakeregfile_64x64.sv
+rtl/models/fakeram7_2048x39.sv

@@ -1,0 +1,1 @@
+rtl/range/macl_range_bank.sv

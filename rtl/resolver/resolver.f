@@ -1,0 +1,1 @@
+rtl/resolver/macl_resolver.sv

@@ -1,0 +1,1 @@
+rtl/table/macl_stride_bank.sv

@@ -1,0 +1,1 @@
+rtl/update/macl_update_engine.sv

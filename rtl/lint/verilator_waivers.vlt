@@ -1,5 +1,12 @@
 // ============================================================================
-// verilator_waivers.vlt
-// Verilator lint waivers, each with its reason
+// rtl/lint/verilator_waivers.vlt
+// Lint waivers, each with its reason
 // ============================================================================
 `verilator_config
+
+// Assertion macros disable on the asynchronous reset net, which Verilator
+// reports as a synchronous use of an asynchronous net.
+lint_off -rule SYNCASYNCNET
+
+// Package constants also serve reduced builds and the register header.
+lint_off -rule UNUSEDPARAM -file "*/macl_pkg.sv"

@@ -182,7 +182,7 @@ package macl_pkg;
   typedef struct packed {
     logic                 valid;
     macl_dir_e            dir;
-    logic [CHECKER_W-1:0] checker;
+    logic [CHECKER_W-1:0] checker_id;
     macl_bounds_t         bounds;
   } macl_bounds_wr_t;
 

@@ -4,20 +4,59 @@
 # ============================================================================
 
 yosys -import
+
+# ----------------------------------------------------------------------------
+# Build selection
+# ----------------------------------------------------------------------------
 set build [lindex $argv 0]
-if {$build eq "formal"} {
-  set params {-G RulesPerModule=2 -G V4Strides=3 -G V6Strides=6 -G BubbleSpacing=4 -G QueueDepth=4}
-} else {
-  set params {}
+switch -- $build {
+  shipped {
+    set params {}
+  }
+  formal {
+    set params {-G RulesPerModule=2 -G V4Strides=3 -G V6Strides=6 -G BubbleSpacing=4 -G QueueDepth=4}
+  }
+  default {
+    error "unknown build '$build', expected shipped or formal"
+  }
 }
 
-# macro models are black boxes here
-read_slang -D SYNTHESIS --ignore-unknown-modules {*}$params --top macl_top -f rtl/macl.f
+# ----------------------------------------------------------------------------
+# Read and flatten
+# ----------------------------------------------------------------------------
+# The macros stay black boxes as in synthesis. Their simulation models
+# return X on a read collision and would show up as undriven below.
+read_slang -D SYNTHESIS --ignore-assertions {*}$params --top macl_top -f rtl/macl.f \
+  --blackboxed-module fakeregfile_64x64 --blackboxed-module fakeram7_2048x39
 hierarchy -check -top macl_top
-proc
+yosys proc
 flatten
 opt_clean
 
-# no latch, no combinational loop, no undriven or multiply driven net
-select -assert-none t:$dlatch t:$dlatchsr t:$sr
+# ----------------------------------------------------------------------------
+# Checks
+# ----------------------------------------------------------------------------
+# latches
+select -assert-none {t:$dlatch} {t:$adlatch} {t:$dlatchsr} {t:$sr}
+
+# read_slang ties an undriven variable or port to X, which survives as a
+# module-level connection to a constant with X bits. Array reads also
+# produce X, but only inside cells, so those are not flagged.
+set netlist [file tempfile netlist_path]
+close $netlist
+write_rtlil $netlist_path
+set netlist [open $netlist_path]
+set undriven {}
+while {[gets $netlist line] >= 0} {
+  if {[regexp {^  connect (\S+) (.*'[01xz]*x.*)$} $line -> wire value]} {
+    lappend undriven $wire
+  }
+}
+close $netlist
+file delete $netlist_path
+if {[llength $undriven] > 0} {
+  error "undriven nets:\n  [join $undriven "\n  "]"
+}
+
+# combinational loops, conflicting drivers
 check -assert

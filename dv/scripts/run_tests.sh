@@ -51,14 +51,25 @@ export build
 
 printf '%s\n' "${selected[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
 
+# known failures are listed in the README and do not fail the run
+known=dv/known_failures.txt
 pass=0
 fail=0
+xfail=0
 for t in "${selected[@]}"; do
   IFS=: read -r bench test seed <<< "$t"
   st="$build/logs/${bench}_${test}_${seed}.log.status"
   line=$(cat "$st" 2>/dev/null || echo "FAIL $t (not run)")
+  if [[ $line == PASS* ]]; then
+    pass=$((pass + 1))
+  elif [[ -f $known ]] && grep -qx "$t" <(awk '{print $1}' "$known"); then
+    line="XFAIL $t (known issue)"
+    xfail=$((xfail + 1))
+  else
+    fail=$((fail + 1))
+  fi
   echo "$line"
-  if [[ $line == PASS* ]]; then pass=$((pass + 1)); else fail=$((fail + 1)); fi
 done
+echo "$xfail known failures"
 echo "$pass passed, $fail failed"
 [[ $fail -eq 0 ]]

@@ -1,0 +1,80 @@
+=============================
+Motala-ACL Design Review
+=============================
+
+1 Method
+========
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it (operations
+meeting on the same state, full queues, errors and resets in mid-operation),
+recomputed its budgets and reported only faults they could show with a
+failing case. A second reading of the fixed plan added three cases on the
+update override and readback. The plan was fixed for every finding, and the
+architecture and interface specifications describe the fixed design.
+
+2 Findings
+==========
+
+Table 1 lists every finding with its severity, its fix and the test or run
+that covers it. Test names are bench:test as registered in the Makefile.
+
+.. table:: Table 1. Review findings
+
+   ==  ==================================================  ========  ==================================================  ==================================
+   No  Failing case                                        Severity  Fix                                                 Covered by
+   ==  ==================================================  ========  ==================================================  ==================================
+   1   Four Write rule doorbells under saturating keys:    High      Every rule command commits at its doorbell through  TBD
+       one engine and one override in order, so rule 2                its own override entry (four entries); write-back
+       completed about 457 and rule 4 about 850 cycles                follows in order.
+       after the doorbell, past the 300-cycle target.
+   2   Read rule at the head of the queue under            High      Probes request forced slots like writes; readback   TBD
+       saturating keys got no slot, or held the queue for             is outside the commit path, one outstanding, and
+       about 21,000 cycles with forced probes.                        shares slots with write-back.
+   3   IPv6 catch-all override at index 0 matched every    High      An override entry applies only where the key's      TBD
+       IPv4 key too, because the one-rule match ran on                type equals its bank's mode, both sampled with the
+       any lookup.                                                    lookup; asserted in the engine.
+   4   A bubble that entered before an override was        High      A bubble carries an entry's write only if it        TBD
+       engaged carried the action write to A1 ahead of an             passes the sampling stage after the entry was
+       older lookup, which got the old match with the new             engaged; release after the last such bubble.
+       action.
+   5   A 32-credit pool let a key accepted after a         Medium    Credits and result buffer depth equal the credit    TBD
+       100-cycle result stall wait behind the backlog for             round trip (17).
+       31 cycles.
+   6   A queued Commit checkers copied the shadow set as   Medium    Commit checkers copies the shadow set at its        TBD
+       it stood when it ran, mixing in later shadow                   doorbell.
+       writes.
+   7   A second Read rule overwrote the readback           Medium    One readback outstanding; registers held until      TBD
+       registers while software read the first.                       released; a Read rule before that is refused.
+   8   The platform's macro Verilog has other ports than   Medium    The wrappers use the project's own models, written  TBD
+       the Liberty view and ORs new data into old, so a               to the Liberty pin lists with overwrite and mask
+       netlist test would not elaborate or return wrong               behaviour.
+       actions.
+   9   The formal build needed a second front end and      Medium    Every unit takes the rule count, stride counts,     TBD
+       engine, and a write spanning 16 forced bubbles                 bubble spacing and queue depth as parameters.
+       needed a proof depth near 255.
+   10  Delete rule 5 then Write action 5: the youngest     High      Matching is decided by the youngest Write rule or   TBD
+       entry, a Write action, decided and masked nothing,             Delete rule entry of an index, the action by the
+       so the deleted rule matched again until the                    youngest Write rule or Write action entry.
+       delete was written back. Write rule 5 then Write
+       action 5 lost the new rule while its columns were
+       written.
+   11  Read rule 5 then Write rule 5 and three more under  High      A younger entry for the same bank and row reaching  TBD
+       saturating IPv6 keys: write-back held for 21,000               the head of the queue ends the readback as
+       cycles behind the probes and every doorbell was                superseded. While write-back waits, probes get one
+       refused meanwhile.                                             slot per entry written back.
+   12  Read rule {0,1,5}, Set bank mode to IPv6, Write     High      A Set bank mode counts as an entry for every index  TBD
+       rule {0,0,5}: neither later command names the                  of its bank in both readback ordering rules, and
+       index read, so the new rule overwrote columns still            probes use the bank mode of the Read doorbell.
+       being probed and the readback mixed two rules.
+   ==  ==================================================  ========  ==================================================  ==================================
+
+3 Checked and found to hold
+===========================
+
+The budget review recomputed the 16-cycle latency (buffer write at edge 15,
+handshake at edge 16), 15 keys in 16 cycles with one forced bubble in 16
+cycles, about 260 to 270 cycles to write back one rule under saturating keys,
+the macro counts (2,688 register files and 2 action memories), the probe
+counts (545 and 1,313) and the stage delays against 1.876 ns, and found them
+to hold.

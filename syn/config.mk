@@ -1,0 +1,58 @@
+# ============================================================================
+# config.mk
+# OpenROAD flow configuration for Motala-ACL on ASAP7
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+export PLATFORM            = asap7
+export DESIGN_NAME        ?= macl_top
+export DESIGN_NICKNAME    ?= macl
+
+PROJECT_ROOT              := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+RTL_LIST                  ?= $(PROJECT_ROOT)/rtl/macl.f
+
+# File list expansion, one level of -f per call. The macro simulation models
+# are left out because the Liberty views stand in for them.
+rtl_files = $(foreach entry,$(shell sed -e 's|^-f *|@|' -e '/^+/d' -e '/^\/\//d' $(1)),$(if \
+              $(filter @%,$(entry)),$(call rtl_files,$(PROJECT_ROOT)/$(patsubst @%,%,$(entry))),$(PROJECT_ROOT)/$(entry)))
+
+export VERILOG_FILES       = $(filter-out %/models/fakeregfile_64x64.sv %/models/fakeram7_2048x39.sv, \
+                               $(call rtl_files,$(RTL_LIST)))
+export VERILOG_INCLUDE_DIRS = $(PROJECT_ROOT)/rtl/include
+export SDC_FILE            = $(PROJECT_ROOT)/syn/constraint.sdc
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export SYNTH_HIERARCHICAL  = 1
+
+# Full adders go through ABC, not the platform adder map
+export ADDER_MAP_FILE     :=
+
+# ----------------------------------------------------------------------------
+# Macros behind the RAM wrappers
+# ----------------------------------------------------------------------------
+export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                             $(PLATFORM_DIR)/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib \
+                             $(PLATFORM_DIR)/lib/NLDM/fakeram7_2048x39.lib
+
+# ----------------------------------------------------------------------------
+# Corners
+# ----------------------------------------------------------------------------
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ----------------------------------------------------------------------------
+# Floorplan
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION    = 40
+export PLACE_DENSITY       = 0.5
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*

@@ -32,7 +32,7 @@ TESTS   :=
 include $(sort $(wildcard dv/*.mk dv/*/*.mk))
 
 define BENCH_RULES
-$(BUILD)/sim/$(1)/V$($(1)_TOP): $$(shell cat $(RTL_F) rtl/*/*.f 2>/dev/null | grep -v '^[-+]') $$(filter-out -%,$$($(1)_SRCS)) $$($(1)_DEPS)
+$(BUILD)/sim/$(1)/V$($(1)_TOP): $$(shell cat $(RTL_F) rtl/*/*.f 2>/dev/null | grep -v '^[-+]') $$(filter-out -% +%,$$($(1)_SRCS)) $$($(1)_DEPS)
 	@mkdir -p $(BUILD)/sim/$(1)
 	$(VERILATOR) $(SIM_FLAGS) $$($(1)_FLAGS) --top-module $($(1)_TOP) \
 	  --Mdir $(BUILD)/sim/$(1) -o V$($(1)_TOP) $$($(1)_SRCS) > $(BUILD)/sim/$(1)/build.log 2>&1 \

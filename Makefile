@@ -71,7 +71,7 @@ synth:
 	$(MAKE) -C syn synth
 
 mutants:
-	dv/scripts/mutants.sh run
+	dv/scripts/mutants.py run
 
 clean:
 	rm -rf $(BUILD)

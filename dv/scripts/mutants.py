@@ -103,6 +103,19 @@ def run(build, only):
             continue
         lines[int(number) - 1] = new
         open(os.path.join(copy, path), "w").write("\n".join(lines))
+        proof = os.path.join("dv/mutants/eqy", ident + ".eqy")
+        if os.path.exists(proof):
+            config = open(proof).read().replace("@ROOT@", os.getcwd())
+            config = config.replace("@GOLD@", os.path.abspath(path))
+            config = config.replace("@GATE@", os.path.abspath(os.path.join(copy, path)))
+            open(os.path.join(copy, "proof.eqy"), "w").write(config)
+            proved = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=copy, capture_output=True).returncode == 0
+            print(f"{'EQUIVALENT' if proved else 'SURVIVED'} {ident} {path}:{number} eqy", flush=True)
+            killed, survived = killed + proved, survived + (not proved)
+            continue
+        if test.startswith("waived"):
+            print(f"WAIVED {ident} {path}:{number} {test}", flush=True)
+            continue
         bench = test.split(":")[0]
         make = ["make", "-C", copy, "--no-print-directory", "BUILD=build"]
         if subprocess.run(make + [f"bench-{bench}"], capture_output=True).returncode != 0:

@@ -366,7 +366,8 @@ The registers are listed in Table 8.
    0x2C0   DST_ACTIVE0..15     RO      0           Active destination checkers
    ======  ==================  ======  ==========  ===============================================
 
-Every offset not listed is unmapped. STATUS.BUSY is 1 while the queue holds an
+Every offset not listed is unmapped, and register bits not listed read 0 and
+ignore writes. STATUS.BUSY is 1 while the queue holds an
 entry or RB_STATE is BUSY. BANKn_MODE is the mode after all committed
 commands. MODE fields use 0 for IPv4 and 1 for IPv6.
 
@@ -387,7 +388,8 @@ a doorbell.
 
 IRQ_STATUS.RB_DONE is set when a readback ends (STATE becomes DONE or
 SUPERSEDED). CMD_ERROR is set whenever a doorbell is answered with SLVERR.
-QUEUE_EMPTY is set when QUEUE_LEVEL falls to 0. ``irq_o`` is high while any
+QUEUE_EMPTY is set when QUEUE_LEVEL falls to 0. A status bit set by the block
+in the same cycle as a write of 1 to it stays set. ``irq_o`` is high while any
 bit is set in both IRQ_STATUS and IRQ_ENABLE. It is driven from a register,
 so it follows a status change by one cycle.
 

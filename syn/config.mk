@@ -6,6 +6,8 @@
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
+# A unit is built alone by setting DESIGN_NAME and DESIGN_NICKNAME on the
+# make command line.
 export PLATFORM            = asap7
 export DESIGN_NAME        ?= macl_top
 export DESIGN_NICKNAME    ?= macl
@@ -13,13 +15,11 @@ export DESIGN_NICKNAME    ?= macl
 PROJECT_ROOT              := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 RTL_LIST                  ?= $(PROJECT_ROOT)/rtl/macl.f
 
-# File list expansion, one level of -f per call. The macro simulation models
-# are left out because the Liberty views stand in for them.
+# Nested -f lists are expanded in order
 rtl_files = $(foreach entry,$(shell sed -e 's|^-f *|@|' -e '/^+/d' -e '/^\/\//d' $(1)),$(if \
               $(filter @%,$(entry)),$(call rtl_files,$(PROJECT_ROOT)/$(patsubst @%,%,$(entry))),$(PROJECT_ROOT)/$(entry)))
 
-export VERILOG_FILES       = $(filter-out %/models/fakeregfile_64x64.sv %/models/fakeram7_2048x39.sv, \
-                               $(call rtl_files,$(RTL_LIST)))
+export VERILOG_FILES       = $(call rtl_files,$(RTL_LIST))
 export VERILOG_INCLUDE_DIRS = $(PROJECT_ROOT)/rtl/include
 export SDC_FILE            = $(PROJECT_ROOT)/syn/constraint.sdc
 

@@ -26,7 +26,8 @@ switch -- $build {
 # ----------------------------------------------------------------------------
 # The macros stay black boxes as in synthesis. Their simulation models
 # return X on a read collision and would show up as undriven below.
-read_slang -D SYNTHESIS --ignore-assertions {*}$params --top macl_top -f rtl/macl.f \
+read_slang -D SYNTHESIS --ignore-assertions {*}$params --top macl_top \
+  -f rtl/macl.f -f rtl/models/models.f \
   --blackboxed-module fakeregfile_64x64 --blackboxed-module fakeram7_2048x39
 hierarchy -check -top macl_top
 yosys proc

@@ -6,7 +6,7 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-set reports $::env(REPORTS_DIR)
+set reports    $::env(REPORTS_DIR)
 set path_limit 2000
 
 # Resets are not buffered before placement, so recovery and removal checks
@@ -57,8 +57,8 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $reports/timing_paths.rpt
 
 # One line per endpoint: slack, logic levels, largest fanout, arrival,
-# startpoint and endpoint. Nets are not buffered yet, so a large fanout
-# shows up as delay on the driving pin.
+# startpoint and endpoint. ABC buffers only the nets it maps, so a register
+# that drives macro pins directly keeps its full fanout until placement.
 set table [open $reports/timing_levels.rpt w]
 puts $table [format "%9s %6s %6s %9s  %s" slack levels fanout arrival "startpoint -> endpoint"]
 foreach path_end [find_timing_paths -path_delay max -group_path_count $path_limit \

@@ -33,13 +33,68 @@ module macl_stride_bank
   `MACL_ASSERT_STATIC(BankIdInRange_A, BankId < NUM_BANKS)
 
   // --------------------------------------------------------------------------
-  // T0 read registers
+  // T0 write decode
   // --------------------------------------------------------------------------
+  // Write data is replicated once per macro-wide slice, and each copy loads
+  // only when its slice is written. The distinct enables keep synthesis from
+  // merging the copies back into one flop with a fan-out of R pins.
+  localparam int unsigned SliceRules = (RulesPerModule < SLICE_RULES) ? RulesPerModule : SLICE_RULES;
+  localparam int unsigned NumSlices = RulesPerModule / SliceRules;
+  localparam int unsigned SliceBits = $clog2(NumSlices) > 0 ? $clog2(NumSlices) : 1;
+  localparam int unsigned ColumnBits = $clog2(SliceRules);
+
+  logic [     NumTables-1:0] wen_d;
+  logic [     NumTables-1:0] wen_q;
+  logic [     NumSlices-1:0] slice_load;
+  logic [RulesPerModule-1:0] wmask_d;
+  logic [RulesPerModule-1:0] wmask_q;
+
+  assign wen_d = wr_k3_i.valid ? wr_k3_i.table_en[NumTables-1:0] : '0;
+
+  // column decode
+  always_comb begin
+    wmask_d = '0;
+    if (wr_k3_i.all_columns) begin
+      wmask_d = '1;
+    end else begin
+      wmask_d[wr_k3_i.column[RowBits-1:0]] = 1'b1;
+    end
+  end
+
+  for (genvar s = 0; s < NumSlices; s++) begin : g_slice_load
+    if (NumSlices == 1) begin : g_single
+      assign slice_load[s] = wr_k3_i.valid;
+    end else begin : g_multi
+      assign slice_load[s] = wr_k3_i.valid && (wr_k3_i.all_columns ||
+          wr_k3_i.column[RowBits-1:ColumnBits] == SliceBits'(s));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wen_q <= '0;
+    end else begin
+      wen_q <= wen_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_k3_i.valid) begin
+      wmask_q <= wmask_d;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // T0 address registers
+  // --------------------------------------------------------------------------
+  // Reads and writes share one address register per table, because a slot
+  // never reads and writes the same table. This keeps the fan-out of every
+  // address flop to the macros of its own table.
   logic                       probe_hit;
   logic       [NumTables-1:0] ren_d;
   logic       [NumTables-1:0] ren_q;
-  macl_word_t [NumTables-1:0] raddr_d;
-  macl_word_t [NumTables-1:0] raddr_q;
+  macl_word_t [NumTables-1:0] addr_d;
+  macl_word_t [NumTables-1:0] addr_q;
 
   assign probe_hit = probe_k3_i.valid && (probe_k3_i.bank == BANK_W'(BankId));
 
@@ -48,11 +103,14 @@ module macl_stride_bank
   always_comb begin
     for (int t = 0; t < NumTables; t++) begin
       if (probe_hit) begin
-        ren_d[t]   = 1'b1;
-        raddr_d[t] = (probe_k3_i.tbl == TABLE_W'(t)) ? probe_k3_i.word : WORD_W'(PROBE_WORD);
+        ren_d[t]  = 1'b1;
+        addr_d[t] = (probe_k3_i.tbl == TABLE_W'(t)) ? probe_k3_i.word : WORD_W'(PROBE_WORD);
+      end else if (wen_d[t]) begin
+        ren_d[t]  = 1'b0;
+        addr_d[t] = (t < V6Strides) ? wr_k3_i.stride_word : wr_k3_i.valid_word;
       end else begin
-        ren_d[t]   = ren_k3_i[t];
-        raddr_d[t] = addr_k3_i[t];
+        ren_d[t]  = ren_k3_i[t];
+        addr_d[t] = addr_k3_i[t];
       end
     end
   end
@@ -67,46 +125,9 @@ module macl_stride_bank
 
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < NumTables; t++) begin
-      if (ren_d[t]) begin
-        raddr_q[t] <= raddr_d[t];
+      if (ren_d[t] || wen_d[t]) begin
+        addr_q[t] <= addr_d[t];
       end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // T0 write registers
-  // --------------------------------------------------------------------------
-  logic       [     NumTables-1:0] wen_q;
-  logic       [     NumTables-1:0] wbit_q;
-  macl_word_t                      stride_word_q;
-  macl_word_t                      valid_word_q;
-  logic       [RulesPerModule-1:0] wmask_d;
-  logic       [RulesPerModule-1:0] wmask_q;
-
-  // column decode
-  always_comb begin
-    wmask_d = '0;
-    if (wr_k3_i.all_columns) begin
-      wmask_d = '1;
-    end else begin
-      wmask_d[wr_k3_i.column[RowBits-1:0]] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wen_q <= '0;
-    end else begin
-      wen_q <= wr_k3_i.valid ? wr_k3_i.table_en[NumTables-1:0] : '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (wr_k3_i.valid) begin
-      wbit_q        <= wr_k3_i.table_bit[NumTables-1:0];
-      stride_word_q <= wr_k3_i.stride_word;
-      valid_word_q  <= wr_k3_i.valid_word;
-      wmask_q       <= wmask_d;
     end
   end
 
@@ -116,9 +137,18 @@ module macl_stride_bank
   // Tables 0 to V6Strides-1 hold strides, the last two hold the valid bits of
   // modules 0 and 1.
   for (genvar t = 0; t < NumTables; t++) begin : g_table
-    macl_word_t waddr;
+    logic [     NumSlices-1:0] wbit_q;
+    logic [RulesPerModule-1:0] wdata;
 
-    assign waddr = (t < V6Strides) ? stride_word_q : valid_word_q;
+    for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+      always_ff @(posedge clk_i) begin
+        if (slice_load[s]) begin
+          wbit_q[s] <= wr_k3_i.table_bit[t];
+        end
+      end
+
+      assign wdata[s*SliceRules+:SliceRules] = {SliceRules{wbit_q[s]}};
+    end
 
     macl_ram_1r1w #(
         .Width(RulesPerModule),
@@ -126,11 +156,11 @@ module macl_stride_bank
     ) u_ram (
         .clk_i  (clk_i),
         .ren_i  (ren_q[t]),
-        .raddr_i(raddr_q[t]),
+        .raddr_i(addr_q[t]),
         .rdata_o(rdata_t1_o[t]),
         .wen_i  (wen_q[t]),
-        .waddr_i(waddr),
-        .wdata_i({RulesPerModule{wbit_q[t]}}),
+        .waddr_i(addr_q[t]),
+        .wdata_i(wdata),
         .wmask_i(wmask_q)
     );
   end

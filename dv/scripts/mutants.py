@@ -65,7 +65,7 @@ def draw(count, seed):
     tests = dict(line.split()[:2] for line in open(TESTS) if line.strip() and not line.startswith("#"))
     rows = open(TABLE).read().splitlines()[1:] if os.path.exists(TABLE) else []
     drawn = {(row.split("\t")[1], row.split("\t")[2]) for row in rows}
-    next_id = len(rows) + 1
+    next_id = max([int(row.split("\t")[0][1:]) for row in rows], default=0) + 1
     out = []
     for unit_class in ("control", "data"):
         pool = [c for c in candidates(unit_class) if (c[0], str(c[1])) not in drawn]

@@ -15,18 +15,19 @@ for t in "$@"; do
   [[ $t =~ $filter ]] && selected+=("$t")
 done
 
-# build each bench once
-declare -A built
-for t in "${selected[@]}"; do
-  bench=${t%%:*}
-  [[ -n ${built[$bench]:-} ]] && continue
-  if make --no-print-directory "bench-$bench" > "$build/logs/build_$bench.log" 2>&1; then
-    built[$bench]=ok
+# build each bench once, several at a time
+benches=$(printf '%s\n' "${selected[@]}" | cut -d: -f1 | sort -u)
+build_one() {
+  if make --no-print-directory "bench-$1" > "$build/logs/build_$1.log" 2>&1; then
+    echo "built $1"
   else
-    built[$bench]=fail
-    tail -20 "$build/logs/build_$bench.log"
+    echo "build of $1 failed"
+    tail -20 "$build/logs/build_$1.log"
   fi
-done
+}
+export -f build_one
+export build
+[[ -n $benches ]] && printf '%s\n' $benches | xargs -P 4 -I{} bash -c 'build_one {}'
 
 run_one() {
   local t=$1 bench test seed bin log top

@@ -81,14 +81,25 @@ runs the mutant table of `dv/mutants`.
 
 ## Measured results
 
-Results are filled in from the runs named in each row.
+Every figure below was measured by the target named in its row, on the
+shipped build (4,096 IPv4 rules, full tables).
 
 | Figure | Target | Measured | Measured by |
 |--------|--------|----------|-------------|
-| Latency, full table, updates saturating their slots | exactly 16 cycles | pending | make test |
-| Throughput under that update load | at least 15 keys per 16 cycles | pending | make test |
-| Doorbell to commit | within 300 cycles | pending | make test |
-| Clock at the ASAP7 slow corner | 533 MHz | pending | make synth |
+| Latency, full table, saturating keys | exactly 16 cycles | 16 for all 3,000 keys | make test (top:latency) |
+| Latency with Write rule doorbells saturating the slots | exactly 16 cycles | 16 for all 6,564 keys | make test (upd:saturate) |
+| Throughput under that update load | at least 15 keys per 16 cycles | 15.003 keys per 16 cycles, at least 15 in every 16-cycle window | make test (upd:saturate, top:throughput) |
+| Latency of keys accepted after a result stall of 111 to 210 cycles | exactly 16 cycles | 16 for all 282 keys | make test (top:stall) |
+| Doorbell to commit (W to B handshake, four doorbells back to back) | within 300 cycles | 2 to 6 cycles, IPv4 and IPv6 banks | make test (upd:burst4) |
+| Doorbell to end of write-back, fourth of four queued Write rules | none | 974 cycles | make test (upd:burst4) |
+| Setup slack at the ASAP7 slow corner (WC), 533 MHz, before placement | 0 ps or more | +679 ps, worst path from the engine's queue head to key_ready_o | make synth |
+| Standard cells and macros | none | 219,439 cells, 2,688 fakeregfile_64x64, 2 fakeram7_2048x39 | make synth |
+| Cell and macro area | none | 30,109 um2 of cells, 635,981 um2 of macros | make synth |
+
+Timing is before placement, without wires, and covers data pins of flops and
+macros and every output. The T1 to R1 AND gathers bits from tables spread over
+the macro area of a bank, so the +1,390 ps of that stage will shrink once wires
+are known.
 
 ## Known issues
 

@@ -61,7 +61,8 @@ S combines it with its own stage-S data and registers the result on edge S+1.
    ====  =====  ======================================================================
    Edge  Stage  Work
    ====  =====  ======================================================================
-   1     K1     Key, type, flag and tag registered; checker compares on the K1 ports
+   0     In     Key, type, flag and tag captured on the handshake edge
+   1     K1     Key copied to K1; checker compares on the K1 ports
    2     K2     Checker hits registered; stride vectors formed from K2 registers
    3     K3     Table addresses and read enables, bank modes, override snapshot,
                 slot operation of the update engine
@@ -118,9 +119,11 @@ port names are those of ``macl_top``.
    act_op_g                engine -> resolv G         Action write or read of a slot
    ovr_act_a1              engine -> resolv A1        Override actions, at most one per index
    act_rvalid/rdata_a2     resolv -> engine A2        Action read by a slot
-   cmd, cmd_resp           csr <-> engine   -         Doorbell command and its response
+   cmd, cmd_resp           csr <-> engine   -         Doorbell command and its response; the command
+                                                      commits on the edge of its handshake
    bounds_wr               csr -> range     -         Shadow bound write
-   chk_commit              engine -> range  -         Copy shadow bounds to active
+   chk_commit              engine -> range  -         Copy shadow bounds to active, high in the
+                                                      handshake cycle of Commit checkers
    ======================  ===============  ========  =================================================
 
 A slot is a pipeline position with no lookup. The engine sees one entering K3
@@ -163,8 +166,8 @@ the entry, and every lookup behind it reads the written tables.
 
 * Write rule, 16 slots. Slot w writes word w of every stride table of the
   module with the column of the rule set to the compiled bit of that table
-  (one-hot column mask). Slot 0 also clears the valid bit, slot 15 sets it.
-  One of the slots carries the action write to A1.
+  (one-hot column mask). Slot 0 also clears the valid bit and carries the
+  action write to A1, and slot 15 sets the valid bit.
 * Delete rule, one slot: valid bit cleared.
 * Write action, one slot: action write.
 * Set bank mode, one slot: word 0 of both valid tables of the bank cleared
@@ -198,8 +201,9 @@ some w has ``c[w] != c[w xor 2^i]``, and the value is the lowest w with
 ``c[w] = 1``, with bits under a 0 mask cleared. The checker group of a port
 names checker k when its mask has bit k set.
 
-Probes wait while an older entry of the same bank and row or an older Set bank
-mode of the bank is queued. A younger such entry at the head of the queue ends
+The action read rides on the first probe slot. Probes wait while an older
+entry of the same bank and row or an older Set bank mode of the bank is
+queued. A younger such entry at the head of the queue ends
 the readback as superseded. While write-back has work, probes get one slot
 after each entry written back.
 

@@ -1,0 +1,1974 @@
+// ============================================================================
+// tb_update.sv
+// Update engine and control path tests at the top level
+// ============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_update;
+
+  import macl_pkg::*;
+  import macl_model_pkg::*;
+  import macl_tb_pkg::*;
+  import macl_upd_pkg::*;
+
+  localparam int unsigned RulesPerModule = RULES_PER_MODULE;
+  localparam int unsigned BankRules = MODULES_PER_BANK * RulesPerModule;
+  localparam int unsigned NumRules = NUM_BANKS * BankRules;
+  localparam int WriteTarget = 300;
+
+  // --------------------------------------------------------------------------
+  // Clock, edge counter, watchdog
+  // --------------------------------------------------------------------------
+  logic clk_i;
+
+  initial begin
+    clk_i = 1'b0;
+    forever #1 clk_i = ~clk_i;
+  end
+
+  macl_tb_if tb_if (.clk_i(clk_i));
+
+  initial tb_if.cycle = 0;
+  always @(posedge clk_i) tb_if.cycle <= tb_if.cycle + 1;
+
+  longint unsigned watchdog_cycles;
+
+  initial begin
+    if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 150000;
+    wait (tb_if.cycle >= watchdog_cycles);
+    fail($sformatf("watchdog after %0d cycles", watchdog_cycles));
+  end
+
+  // --------------------------------------------------------------------------
+  // Design
+  // --------------------------------------------------------------------------
+  macl_top dut (
+      .clk_i          (clk_i),
+      .rst_ni         (tb_if.rst_ni),
+      .key_valid_i    (tb_if.key_valid_i),
+      .key_ready_o    (tb_if.key_ready_o),
+      .key_data_i     (tb_if.key_data_i),
+      .key_type_i     (tb_if.key_type_i),
+      .key_inner_i    (tb_if.key_inner_i),
+      .key_tag_i      (tb_if.key_tag_i),
+      .res_valid_o    (tb_if.res_valid_o),
+      .res_ready_i    (tb_if.res_ready_i),
+      .res_tag_o      (tb_if.res_tag_o),
+      .res_type_o     (tb_if.res_type_o),
+      .res_inner_o    (tb_if.res_inner_o),
+      .res_hit_o      (tb_if.res_hit_o),
+      .res_index_o    (tb_if.res_index_o),
+      .res_action_o   (tb_if.res_action_o),
+      .s_axi_awvalid_i(tb_if.s_axi_awvalid_i),
+      .s_axi_awready_o(tb_if.s_axi_awready_o),
+      .s_axi_awaddr_i (tb_if.s_axi_awaddr_i),
+      .s_axi_awprot_i (tb_if.s_axi_awprot_i),
+      .s_axi_wvalid_i (tb_if.s_axi_wvalid_i),
+      .s_axi_wready_o (tb_if.s_axi_wready_o),
+      .s_axi_wdata_i  (tb_if.s_axi_wdata_i),
+      .s_axi_wstrb_i  (tb_if.s_axi_wstrb_i),
+      .s_axi_bvalid_o (tb_if.s_axi_bvalid_o),
+      .s_axi_bready_i (tb_if.s_axi_bready_i),
+      .s_axi_bresp_o  (tb_if.s_axi_bresp_o),
+      .s_axi_arvalid_i(tb_if.s_axi_arvalid_i),
+      .s_axi_arready_o(tb_if.s_axi_arready_o),
+      .s_axi_araddr_i (tb_if.s_axi_araddr_i),
+      .s_axi_arprot_i (tb_if.s_axi_arprot_i),
+      .s_axi_rvalid_o (tb_if.s_axi_rvalid_o),
+      .s_axi_rready_i (tb_if.s_axi_rready_i),
+      .s_axi_rdata_o  (tb_if.s_axi_rdata_o),
+      .s_axi_rresp_o  (tb_if.s_axi_rresp_o),
+      .irq_o          (tb_if.irq_o)
+  );
+
+  macl_upd_backdoor #(.RulesPerModule(RulesPerModule)) u_backdoor (.clk_i(clk_i));
+
+  // --------------------------------------------------------------------------
+  // Slave-side AXI rules
+  // --------------------------------------------------------------------------
+  logic        out_of_reset;
+  logic        b_waiting;
+  logic        r_waiting;
+  logic [33:0] r_payload;
+  logic [ 7:0] control_outputs;
+
+  assign out_of_reset    = tb_if.rst_ni === 1'b1;
+  assign b_waiting       = tb_if.s_axi_bvalid_o && !tb_if.s_axi_bready_i;
+  assign r_waiting       = tb_if.s_axi_rvalid_o && !tb_if.s_axi_rready_i;
+  assign r_payload       = {tb_if.s_axi_rresp_o, tb_if.s_axi_rdata_o};
+  assign control_outputs = {
+    tb_if.key_ready_o,
+    tb_if.res_valid_o,
+    tb_if.irq_o,
+    tb_if.s_axi_awready_o,
+    tb_if.s_axi_wready_o,
+    tb_if.s_axi_bvalid_o,
+    tb_if.s_axi_arready_o,
+    tb_if.s_axi_rvalid_o
+  };
+
+  // verilog_format: off
+  B_Hold_A: assert property (@(posedge clk_i) disable iff (!out_of_reset)
+    b_waiting |=> tb_if.s_axi_bvalid_o && $stable(tb_if.s_axi_bresp_o))
+    else fail("BVALID dropped or BRESP changed before BREADY");
+
+  R_Hold_A: assert property (@(posedge clk_i) disable iff (!out_of_reset)
+    r_waiting |=> tb_if.s_axi_rvalid_o && $stable(r_payload))
+    else fail("RVALID dropped or R payload changed before RREADY");
+
+  Out_Known_A: assert property (@(posedge clk_i) disable iff (!out_of_reset)
+    !$isunknown(control_outputs))
+    else fail("control output unknown out of reset");
+  // verilog_format: on
+
+  // --------------------------------------------------------------------------
+  // Environment
+  // --------------------------------------------------------------------------
+  macl_env            env;
+  macl_upd_regs       regs;
+  macl_upd_scoreboard usb;
+  macl_upd_focus      focus;
+  string              test_name;
+  int unsigned        seed;
+  macl_rng            rng;
+
+  longint             reset_release_edge;
+  longint             accept_watch_from = -1;
+  longint             first_accept_edge;
+  longint             init_running_edge;
+
+  // key feeder: fills the driver's queue, so 100 percent saturates the port
+  bit                 feeding;
+  int unsigned        feed_percent = 100;
+  int unsigned        focus_percent = 40;
+
+  // First key accepted on or after the edge in accept_watch_from
+  always @(posedge clk_i) begin
+    if (accept_watch_from >= 0 && longint'(tb_if.cycle) >= accept_watch_from &&
+        tb_if.key_valid_i === 1'b1 && tb_if.key_ready_o === 1'b1) begin
+      first_accept_edge = longint'(tb_if.cycle);
+      accept_watch_from = -1;
+    end
+  end
+
+  task automatic fail(string reason);
+    $display("TEST FAILED: %s", reason);
+    $fatal(1, "TEST FAILED: %s", reason);
+  endtask
+
+  task automatic check(bit condition, string reason);
+    if (!condition) fail(reason);
+  endtask
+
+  task automatic check_eq(string what, longint got, longint expected);
+    if (got != expected) fail($sformatf("%s is %0h, expected %0h", what, got, expected));
+  endtask
+
+  function automatic macl_key_item_t next_key();
+    if (!focus.empty() && rng.chance(focus_percent)) return focus.next();
+    return env.kgen.next();
+  endfunction
+
+  task automatic feed();
+    forever begin
+      @(posedge clk_i);
+      if (feeding && tb_if.rst_ni === 1'b1 && env.drv.queue.size() < 2) begin
+        if (rng.chance(feed_percent)) env.drv.push(next_key());
+      end
+    end
+  endtask
+
+  task automatic traffic(int unsigned percent, int unsigned v6_percent = 0,
+                         int unsigned ready_percent = 100);
+    feed_percent          = percent;
+    env.kgen.v6_percent   = v6_percent;
+    env.mon.ready_percent = ready_percent;
+    feeding               = percent > 0;
+  endtask
+
+  task automatic cycles(int unsigned n);
+    repeat (n) @(posedge clk_i);
+  endtask
+
+  task automatic clear_model_state();
+    env.rs.clear();
+    env.rs.refresh();
+    focus.clear();
+    regs.reset_cache();
+  endtask
+
+  // The reset falls after time 0, so the asynchronous reset sees an edge
+  // whatever the random initial state. The monitors start once a clock edge
+  // has passed in reset, because a reset synchronizer that starts at 0 gives
+  // the other flip-flops no falling edge, and they leave their random state
+  // only at the first clock edge.
+  task automatic start_up();
+    tb_if.rst_ni          = 1'b1;
+    tb_if.key_valid_i     = 1'b0;
+    tb_if.res_ready_i     = 1'b0;
+    tb_if.s_axi_awvalid_i = 1'b0;
+    tb_if.s_axi_wvalid_i  = 1'b0;
+    tb_if.s_axi_bready_i  = 1'b0;
+    tb_if.s_axi_arvalid_i = 1'b0;
+    tb_if.s_axi_rready_i  = 1'b0;
+    tb_if.s_axi_awaddr_i  = '0;
+    tb_if.s_axi_awprot_i  = '0;
+    tb_if.s_axi_wdata_i   = '0;
+    tb_if.s_axi_wstrb_i   = '0;
+    tb_if.s_axi_araddr_i  = '0;
+    tb_if.s_axi_arprot_i  = '0;
+    #0.2 tb_if.rst_ni = 1'b0;
+    repeat (2) @(posedge clk_i);
+    env.start();
+    fork
+      usb.run();
+      feed();
+    join_none
+    repeat (4) @(posedge clk_i);
+    #0.4 tb_if.rst_ni = 1'b1;
+    begin
+      longint at_edge;
+
+      regs.wait_status("STATUS.INIT_DONE", 1, 2000, at_edge);
+    end
+    begin
+      macl_upd_status_t st;
+
+      regs.read_status(st);
+      check(st.init_done, "INIT_DONE low after start-up");
+    end
+  endtask
+
+  // Reset asserted and released away from the clock edges
+  task automatic assert_reset(int unsigned edges);
+    #0.3 tb_if.rst_ni = 1'b0;
+    repeat (edges) @(posedge clk_i);
+    clear_model_state();
+  endtask
+
+  task automatic release_reset();
+    #0.4 tb_if.rst_ni = 1'b1;
+  endtask
+
+  task automatic drain(int unsigned limit = 20000);
+    feeding = 0;
+    env.mon.hold_low = 0;
+    for (int unsigned i = 0; i < limit; i++) begin
+      @(posedge clk_i);
+      if (env.drv.idle() && env.sb.outstanding() == 0 && usb.outstanding() == 0) return;
+    end
+    fail($sformatf("drain: %0d results missing", usb.outstanding()));
+  endtask
+
+  task automatic finish_test();
+    int total;
+
+    drain();
+    repeat (4) @(posedge clk_i);
+    env.sb.report(test_name);
+    usb.report();
+    total = env.errors() + regs.errors + usb.errors;
+    if (total > 0)
+      fail($sformatf(
+           "%0d errors (environment %0d, registers %0d, update scoreboard %0d)",
+           total,
+           env.errors(),
+           regs.errors,
+           usb.errors
+           ));
+    if (usb.checked == 0) fail("no result checked");
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Rule loading
+  // --------------------------------------------------------------------------
+  // Backdoor preload of the rule set into the selected banks, with no key
+  // in flight and an empty queue
+  task automatic preload(logic [NUM_BANKS-1:0] banks);
+    logic [ACTION_W-1:0] actions     [NumRules];
+    bit                  was_feeding;
+
+    was_feeding = feeding;
+    drain();
+    regs.wait_idle();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (banks[b]) env.comp.build_bank(env.rs, b, rng);
+    end
+    u_backdoor.load_tables(env.comp, banks);
+
+    for (int i = 0; i < int'(NumRules); i++) begin
+      actions[i] = env.rs.rule.exists(i) ? env.rs.rule[i].action : rng.next32();
+      if (banks[env.rs.bank_of(i)] && env.rs.usable(i)) begin
+        env.tl.backdoor_rule(i, env.rs.rule.exists(i) ? env.rs.rule[i] : '0, env.rs.rule.exists(i));
+        usb.backdoor_rule(i, env.rs.rule.exists(i) ? env.rs.rule[i] : '0, env.rs.rule.exists(i));
+      end
+    end
+    u_backdoor.load_actions(actions, banks);
+    env.rs.refresh();
+    repeat (2) @(posedge clk_i);
+    feeding = was_feeding;
+  endtask
+
+  // Bank modes, checkers and a full rule set, preloaded
+  task automatic setup_full(macl_mode_e mode0, macl_mode_e mode1, int unsigned fill_percent = 100);
+    macl_upd_db_t db;
+    macl_mode_e   mode[NUM_BANKS];
+
+    mode[0] = mode0;
+    mode[1] = mode1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (mode[b] != MODE_IPV4) regs.set_bank_mode(b, mode[b], db);
+    end
+    env.rgen.gen_bounds(env.rs);
+    regs.load_bounds(env.rs.bounds);
+    regs.wait_idle();
+    for (int i = 0; i < int'(NumRules); i++) begin
+      if (!env.rs.usable(i) || !rng.chance(fill_percent)) continue;
+      env.rs.add(i, env.rgen.gen_rule(env.rs.type_of(i)));
+    end
+    env.rs.refresh();
+    preload(2'b11);
+    regs.set_default_action(rng.next32() | 32'h1);
+    $display("[%s] preloaded %0d rules, bank modes %0d/%0d", test_name, env.rs.rule.num(), mode0,
+             mode1);
+  endtask
+
+  function automatic int index_of(int bank, int module_sel, int row);
+    return macl_regs_rule_index(bank, module_sel, row, $clog2(RulesPerModule));
+  endfunction
+
+  function automatic int random_index(int bank, bit low = 0);
+    int index;
+    bit usable;
+
+    do begin
+      index  = bank * int'(BankRules) + int'(rng.below(low ? 16 : BankRules));
+      usable = env.rs.usable(index);
+    end while (!usable);
+    return index;
+  endfunction
+
+  // Usable index away from the first rows of the bank, which directed tests use
+  function automatic int far_index(int bank);
+    int index;
+
+    do index = random_index(bank); while (index % int'(BankRules) < 16);
+    return index;
+  endfunction
+
+  function automatic int random_usable();
+    return random_index(rng.below(NUM_BANKS));
+  endfunction
+
+  // Edges at which STATUS.QUEUE_LEVEL fell, until it reads 0
+  task automatic track_queue(output longint drops[$], input int unsigned limit = 20000);
+    macl_upd_status_t st;
+    int               level;
+    longint           start;
+
+    drops.delete();
+    start = longint'(tb_if.cycle);
+    level = -1;
+    forever begin
+      regs.read_status(st);
+      if (level >= 0) begin
+        for (int k = st.queue_level; k < level; k++) drops.push_back(longint'(tb_if.cycle));
+      end
+      level = st.queue_level;
+      if (level == 0) break;
+      if (longint'(tb_if.cycle) - start > longint'(limit)) begin
+        fail($sformatf("queue still at %0d after %0d cycles", level, limit));
+      end
+    end
+  endtask
+
+  // One random command of the given kinds, keys aimed at its rules
+  task automatic random_command(bit allow_mode, bit allow_read, output int op);
+    macl_upd_db_t db;
+    macl_rule_t   r;
+    int           index;
+    int           roll;
+    int           state;
+
+    index = random_usable();
+    roll  = rng.below(100);
+    if (roll < 50) begin
+      op = OP_WRITE_RULE;
+      r  = env.rgen.gen_rule(env.rs.type_of(index));
+      focus.add_index(index);
+      focus.add(r, env.rs.type_of(index));
+      regs.write_rule(index, r, db);
+    end else if (roll < 62) begin
+      op = OP_DELETE_RULE;
+      focus.add_index(index);
+      regs.delete_rule(index, db);
+    end else if (roll < 78) begin
+      op = OP_WRITE_ACTION;
+      focus.add_index(index);
+      regs.write_action(index, rng.next32(), db);
+    end else if (roll < 88) begin
+      op = OP_COMMIT_CHECKERS;
+      for (int i = 0; i < 1 + int'(rng.below(3)); i++) begin
+        macl_bounds_t bounds;
+        int           dir;
+        int           number;
+
+        dir    = rng.below(2);
+        number = rng.below(NUM_CHECKERS);
+        bounds = env.rs.bounds[dir][number];
+        bounds.lower = bounds.lower + 16'(rng.below(9)) - 16'd4;
+        bounds.upper = bounds.upper + 16'(rng.below(9)) - 16'd4;
+        regs.set_shadow(dir, number, bounds);
+      end
+      regs.commit_checkers(db);
+    end else if (roll < 94 && allow_read) begin
+      op = OP_READ_RULE;
+      regs.read_rule(index, state);
+      check(state == int'(RB_DONE), $sformatf("Read rule of %0d ended in state %0d", index, state));
+    end else if (allow_mode) begin
+      int bank;
+
+      op   = OP_SET_BANK_MODE;
+      bank = rng.below(NUM_BANKS);
+      regs.set_bank_mode(bank, macl_mode_e'(rng.below(2)), db);
+      if (db.resp == RESP_OKAY) begin
+        for (int i = 0; i < 4; i++) begin
+          index = random_index(bank, rng.chance(50));
+          r = env.rgen.gen_rule(env.rs.type_of(index));
+          focus.add(r, env.rs.type_of(index));
+          regs.write_rule(index, r, db);
+        end
+      end
+    end else begin
+      op = OP_WRITE_ACTION;
+      regs.write_action(index, rng.next32(), db);
+    end
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  // --------------------------------------------------------------------------
+  // Register header against the block
+  // --------------------------------------------------------------------------
+  task automatic test_regmap();
+    bit         [ 31:0] value;
+    string              what;
+    bit         [ 31:0] data;
+    bit         [ 31:0] old_value;
+    bit         [  3:0] strb;
+    bit         [ 31:0] words          [STAGING_WORDS];
+    bit         [671:0] spec_words;
+    macl_rule_t         r;
+    bit         [ 11:0] addr;
+    bit         [ 11:0] unmapped       [            $];
+    bit         [ 11:0] read_only      [            $];
+    bit         [ 31:0] masks          [bit             [11:0]];
+    longint             accepted;
+    string              control_names  [           12];
+    string              reset_names    [            7];
+    string              selector_fields[            4];
+    bit         [ 11:0] control_offsets[           12];
+
+    // header encoders against the spec encoders of the environment
+    for (int i = 0; i < 200; i++) begin
+      int op = rng.below(16);
+      int index = rng.below(4096);
+      int bank = rng.below(2);
+      int mode = rng.below(2);
+
+      check_eq("header DOORBELL encoding", macl_regs_doorbell(op, index, bank, mode), doorbell_word(
+               op, index, bank, mode));
+      r = env.rgen.gen_rule(macl_mode_e'(mode));
+      r.sport_use_checker = rng.chance(50);
+      r.dport_use_checker = rng.chance(50);
+      rule_words(r, words);
+      spec_words = rule_to_staging(r);
+      for (int k = 0; k < STAGING_WORDS; k++) begin
+        check_eq($sformatf("header staging word %0d", k), words[k], spec_words[32*k+:32]);
+      end
+    end
+    control_names = '{
+        "ID",
+        "CONFIG",
+        "CTRL",
+        "STATUS",
+        "ERROR",
+        "ERROR_CODE",
+        "IRQ_STATUS",
+        "IRQ_ENABLE",
+        "DEFAULT_ACTION",
+        "DOORBELL",
+        "RB_CTRL",
+        "RB_STATUS"
+    };
+    control_offsets = '{
+        REG_ID,
+        REG_CONFIG,
+        REG_CTRL,
+        REG_STATUS,
+        REG_ERROR,
+        REG_ERROR_CODE,
+        REG_IRQ_STATUS,
+        REG_IRQ_ENABLE,
+        REG_DEFAULT_ACTION,
+        REG_DOORBELL,
+        REG_RB_CTRL,
+        REG_RB_STATUS
+    };
+    reset_names = '{
+        "CTRL",
+        "ERROR",
+        "ERROR_CODE",
+        "IRQ_STATUS",
+        "IRQ_ENABLE",
+        "DEFAULT_ACTION",
+        "RB_STATUS"
+    };
+    selector_fields = '{
+        "CHECKER_SEL.SPORT_CHECKER",
+        "CHECKER_SEL.SPORT_USE",
+        "CHECKER_SEL.DPORT_CHECKER",
+        "CHECKER_SEL.DPORT_USE"
+    };
+    foreach (control_names[i]) begin
+      check_eq({"header offset of ", control_names[i]}, reg_addr(control_names[i]),
+               control_offsets[i]);
+    end
+    for (int k = 0; k < STAGING_WORDS; k++) begin
+      check_eq("header staging offset", staging_addr(k), REG_STAGING + 12'(4 * k));
+      check_eq("header readback offset", staging_addr(k, 1), REG_RB_STAGING + 12'(4 * k));
+    end
+    for (int k = 0; k < NUM_CHECKERS; k++) begin
+      check_eq("header SRC_SHADOW offset", reg_addr("SRC_SHADOW", k), REG_SRC_SHADOW + 12'(4 * k));
+      check_eq("header DST_SHADOW offset", reg_addr("DST_SHADOW", k), REG_DST_SHADOW + 12'(4 * k));
+      check_eq("header SRC_ACTIVE offset", reg_addr("SRC_ACTIVE", k), REG_SRC_ACTIVE + 12'(4 * k));
+      check_eq("header DST_ACTIVE offset", reg_addr("DST_ACTIVE", k), REG_DST_ACTIVE + 12'(4 * k));
+    end
+
+    // identification and configuration
+    regs.read_named("ID", value);
+    check_eq("ID", value, reg_const("ID_VALUE"));
+    regs.read_named("CONFIG", value);
+    check_eq("CONFIG.LOG2_RULES", reg_field("CONFIG.LOG2_RULES", value), $clog2(RulesPerModule));
+    check_eq("CONFIG.V4_STRIDES", reg_field("CONFIG.V4_STRIDES", value), V4_STRIDES);
+    check_eq("CONFIG.V6_STRIDES", reg_field("CONFIG.V6_STRIDES", value), V6_STRIDES);
+    check_eq("CONFIG.QUEUE_DEPTH", reg_field("CONFIG.QUEUE_DEPTH", value), QUEUE_DEPTH);
+    check_eq("CONFIG.BUBBLE_SPACING", reg_field("CONFIG.BUBBLE_SPACING", value), BUBBLE_SPACING);
+
+    // reset values
+    // The simulator crashes when an element of a string array is passed to
+    // a task that waits, so only the offset goes to the read.
+    foreach (reset_names[i]) begin
+      addr = reg_addr(reset_names[i]);
+      regs.read_reg(addr, value);
+      check_eq({reset_names[i], " after reset"}, value, reg_const({reset_names[i], "_RESET"}));
+    end
+    regs.read_named("STATUS", value);
+    check_eq("STATUS.QUEUE_LEVEL", reg_field("STATUS.QUEUE_LEVEL", value), 0);
+    check_eq("STATUS.BUSY", reg_field("STATUS.BUSY", value), 0);
+    check_eq("STATUS.INIT_DONE", reg_field("STATUS.INIT_DONE", value), 1);
+    check_eq("STATUS.RB_STATE", reg_field("STATUS.RB_STATE", value), 0);
+    check_eq("STATUS.BANK0_MODE", reg_field("STATUS.BANK0_MODE", value), 0);
+    check_eq("STATUS.BANK1_MODE", reg_field("STATUS.BANK1_MODE", value), 0);
+    for (int k = 0; k < STAGING_WORDS; k++) begin
+      regs.read_reg(staging_addr(k), value);
+      check(value == 0, $sformatf("staging word %0d resets to %h", k, value));
+    end
+    for (int k = 0; k < NUM_CHECKERS; k++) begin
+      regs.read_named("SRC_SHADOW", value, k);
+      check(value == 0, "SRC_SHADOW reset");
+      regs.read_named("DST_SHADOW", value, k);
+      check(value == 0, "DST_SHADOW reset");
+      regs.read_named("SRC_ACTIVE", value, k);
+      check(value == 0, "SRC_ACTIVE reset");
+      regs.read_named("DST_ACTIVE", value, k);
+      check(value == 0, "DST_ACTIVE reset");
+    end
+
+    // read-write registers with byte strobes and every channel order;
+    // fields narrower than the word are compared under their masks
+    masks[reg_addr("DEFAULT_ACTION")] = '1;
+    masks[reg_addr("IRQ_ENABLE")]     = reg_const("IRQ_ALL");
+    masks[reg_addr("CTRL")]           = macl_regs_field_mask("CTRL.INTAKE_EN");
+    for (int k = 0; k < STAGING_WORDS; k++) masks[staging_addr(k)] = '1;
+    masks[staging_addr(STG_PROTO)] = macl_regs_field_mask("PROTO.VALUE");
+    masks[staging_addr(STG_PROTO)] |= macl_regs_field_mask("PROTO.MASK");
+    masks[staging_addr(STG_CHECKER_SEL)] = '0;
+    foreach (selector_fields[i]) begin
+      masks[staging_addr(STG_CHECKER_SEL)] |= macl_regs_field_mask(selector_fields[i]);
+    end
+    for (int k = 0; k < NUM_CHECKERS; k += 5) begin
+      masks[reg_addr("SRC_SHADOW", k)] = '1;
+      masks[reg_addr("DST_SHADOW", k)] = '1;
+    end
+    for (int pass = 0; pass < 3; pass++) begin
+      foreach (masks[a]) begin
+        regs.read_reg(a, old_value);
+        data = rng.next32();
+        strb = 4'(rng.next32());
+        if (a == reg_addr("CTRL")) data[0] = 1'b1;
+        regs.write_reg(a, data, RESP_OKAY, macl_upd_order_e'(rng.below(4)), strb);
+        regs.read_reg(a, value);
+        for (int i = 0; i < 4; i++) if (strb[i]) old_value[8*i+:8] = data[8*i+:8];
+        check((value & masks[a]) == (old_value & masks[a]), $sformatf(
+              "register %h reads %h after strobed write %h/%b", a, value, data, strb));
+      end
+    end
+    for (int k = 0; k < STAGING_WORDS; k++) begin
+      regs.read_reg(staging_addr(k), value);
+      regs.staging[k] = value;
+      env.axi.staging_cache[k] = value;
+      env.tl.set_staging(k, value);
+    end
+    for (int k = 0; k < NUM_CHECKERS; k += 5) begin
+      regs.read_named("SRC_SHADOW", value, k);
+      regs.shadow[0][k] = value;
+      env.tl.set_shadow(0, k, value);
+      regs.read_named("DST_SHADOW", value, k);
+      regs.shadow[1][k] = value;
+      env.tl.set_shadow(1, k, value);
+    end
+    regs.write_named("IRQ_ENABLE", 0);
+    regs.read_named("DEFAULT_ACTION", value);
+    env.tl.set_default_action(value);
+
+    // write-only registers read 0
+    regs.read_named("DOORBELL", value);
+    check(value == 0, $sformatf("DOORBELL reads %h", value));
+    regs.read_named("RB_CTRL", value);
+    check(value == 0, $sformatf("RB_CTRL reads %h", value));
+
+    // read-only registers refuse writes and keep their value
+    read_only = '{
+        reg_addr("ID"),
+        reg_addr("CONFIG"),
+        reg_addr("STATUS"),
+        reg_addr("ERROR_CODE"),
+        reg_addr("RB_STATUS"),
+        reg_addr("RB_SRC_VALUE", 0),
+        reg_addr("RB_DST_MASK", 3),
+        reg_addr("RB_PORT_VALUE"),
+        reg_addr("RB_CHECKER_SEL"),
+        reg_addr("RB_ACTION"),
+        reg_addr("SRC_ACTIVE", 0),
+        reg_addr("DST_ACTIVE", 15)
+    };
+    foreach (read_only[i]) begin
+      regs.read_reg(read_only[i], old_value);
+      regs.write_reg(read_only[i], rng.next32(), RESP_SLVERR, macl_upd_order_e'(rng.below(4)));
+      regs.read_reg(read_only[i], value);
+      check_eq($sformatf("read-only %h after a write", read_only[i]), value, old_value);
+    end
+
+    // unmapped and unaligned addresses; an unaligned write leaves its word
+    unmapped = '{
+        12'h030,
+        12'h0FC,
+        12'h154,
+        12'h17C,
+        12'h1D4,
+        12'h1FC,
+        12'h300,
+        12'h7F0,
+        12'hFFC,
+        12'h101,
+        12'h022,
+        12'h283,
+        12'h14E
+    };
+    foreach (unmapped[i]) begin
+      addr = unmapped[i] & ~12'h3;
+      if (addr != unmapped[i]) regs.read_reg(addr, old_value);
+      regs.read_reg(unmapped[i], value, RESP_SLVERR);
+      check(value == 0, $sformatf("unmapped %h reads %h", unmapped[i], value));
+      regs.write_reg(unmapped[i], rng.next32(), RESP_SLVERR, macl_upd_order_e'(rng.below(4)));
+      if (addr != unmapped[i]) begin
+        regs.read_reg(addr, value);
+        check(value == old_value, $sformatf("write to %h changed %h", unmapped[i], addr));
+      end
+    end
+    regs.read_named("ERROR", value);
+    check(value == 0, $sformatf("ERROR %h after accesses that were no doorbell", value));
+    regs.read_named("IRQ_STATUS", value);
+    check(reg_field("IRQ.CMD_ERROR", value) == 0,
+          "CMD_ERROR set by an access that was no doorbell");
+
+    // a read meeting a write of the same register returns the value before
+    // the write when its AR handshake is no later than the W handshake
+    for (int i = 0; i < 40; i++) begin
+      bit [31:0] new_value;
+      bit [31:0] got;
+      bit [ 1:0] resp;
+      int        word;
+
+      // words with reserved bits are left out
+      word = rng.below(STAGING_WORDS - 2);
+      if (word >= STG_PROTO) word = STG_ACTION;
+      addr = staging_addr(word);
+      regs.read_reg(addr, old_value);
+      new_value = rng.next32();
+      fork
+        regs.write(addr, new_value, 4'hF, resp, 0, macl_upd_order_e'(1 + rng.below(3)));
+        begin
+          repeat (rng.below(4)) @(posedge clk_i);
+          regs.read_paced(addr, 0, rng.below(2), got, resp);
+        end
+      join
+      regs.staging[word] = new_value;
+      env.axi.staging_cache[word] = new_value;
+      env.tl.set_staging(word, new_value);
+      what = $sformatf(
+          "read of %h at edge %0d, write W %0d B %0d",
+          addr,
+          regs.last_ar_edge,
+          regs.last_w_edge,
+          regs.last_b_edge
+      );
+      if (regs.last_ar_edge <= regs.last_w_edge) check_eq(what, got, old_value);
+      else if (regs.last_ar_edge > regs.last_b_edge) check_eq(what, got, new_value);
+      else check(got == old_value || got == new_value, {what, ": neither value"});
+    end
+
+    // CTRL.INTAKE_EN stops and restarts intake
+    traffic(100);
+    cycles(100);
+    regs.write_named("CTRL", 0);
+    cycles(3);
+    accepted = env.drv.accepted;
+    cycles(200);
+    check(env.drv.accepted == accepted, "keys accepted with INTAKE_EN 0");
+    regs.write_named("CTRL", reg_place("CTRL.INTAKE_EN", 1));
+    cycles(100);
+    check(env.drv.accepted - accepted > 80, "intake did not resume with INTAKE_EN 1");
+    drain();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Random updates under a saturating key stream, full tables
+  // --------------------------------------------------------------------------
+  task automatic test_saturate();
+    int  op;
+    int  count[int];
+    bit  stop;
+    real rate;
+
+    setup_full(MODE_IPV4, MODE_IPV6);
+    traffic(100, 40);
+    focus_percent = 40;
+    usb.clear_stats();
+    env.sb.clear_stats();
+    stop = 0;
+    fork
+      begin
+        while (!stop) begin
+          random_command(0, 0, op);
+          if (count.exists(op)) count[op]++;
+          else count[op] = 1;
+        end
+      end
+      begin
+        cycles(200);
+        env.drv.clear_measure();
+        env.drv.measure = 1;
+        cycles(7000);
+        env.drv.measure = 0;
+        stop = 1;
+      end
+    join
+    drain();
+
+    rate = 16.0 * real'(env.drv.measured_keys) / real'(env.drv.measured_cycles);
+    $display(
+        "[%s] MEASURED throughput %0d keys in %0d cycles, %.3f keys per 16 cycles, fewest in a 16-cycle window %0d, forced bubbles %0d",
+        test_name, env.drv.measured_keys, env.drv.measured_cycles, rate, env.drv.min_window,
+        env.drv.measured_bubbles);
+    $display(
+        "[%s] MEASURED latency %0d..%0d cycles over %0d keys, %0d with res_ready high throughout",
+        test_name, usb.latency_min, usb.latency_max, usb.checked, usb.strict_checked);
+    $display(
+        "[%s] commands: %0d Write rule, %0d Delete rule, %0d Write action, %0d Commit checkers, %0d queue-full refusals, longest refusal %0d cycles",
+        test_name, count.exists(1) ? count[1] : 0, count.exists(2) ? count[2] : 0, count.exists(3
+        ) ? count[3] : 0, count.exists(4) ? count[4] : 0, regs.refusals(ERR_QUEUE_FULL),
+        regs.longest_refusal);
+    check(env.drv.measured_bubbles > 0, "no forced bubble, update load missing");
+    check(env.drv.min_window >= 15, "fewer than 15 keys in a 16-cycle window");
+    check_eq("keys with res_ready high throughout", usb.strict_checked, usb.checked);
+    check_eq("smallest latency under updates", usb.latency_min, LATENCY);
+    check_eq("largest latency under updates", usb.latency_max, LATENCY);
+    check(count.exists(1) && count[1] >= 10, "too few Write rule commands");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Four Write rule doorbells back to back, IPv4 bank then IPv6 bank
+  // --------------------------------------------------------------------------
+  task automatic test_burst4();
+    macl_upd_db_t db               [4];
+    macl_rule_t   r;
+    int           index            [4];
+    longint       drops            [$];
+    longint       sensitive_before;
+
+    setup_full(MODE_IPV4, MODE_IPV6);
+    traffic(100, 50);
+    focus_percent = 70;
+    cycles(100);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      focus.clear();
+      for (int i = 0; i < 4; i++) begin
+        bit again;
+
+        do begin
+          index[i] = random_index(bank, i < 2);
+          again = 0;
+          for (int j = 0; j < i; j++) if (index[j] == index[i]) again = 1;
+        end while (again);
+        focus.add_index(index[i]);
+      end
+      sensitive_before = usb.watch_sensitive;
+      // the four rules share most staging words, so the doorbells follow each
+      // other within a few accesses
+      r = env.rgen.gen_rule(env.rs.type_of(index[0]));
+      regs.stage_rule(r);
+      cycles(20);
+      for (int i = 0; i < 4; i++) begin
+        if (i > 0) begin
+          r.src_value[31:0] = rng.next32();
+          r.dport_value     = 16'(rng.next32());
+          r.action          = rng.next32();
+        end
+        focus.add(r, env.rs.type_of(index[i]));
+        regs.stage_rule(r);
+        regs.doorbell(OP_WRITE_RULE, index[i], 0, 0, db[i]);
+        check(db[i].resp == RESP_OKAY, $sformatf(
+              "Write rule %0d of the burst refused with code %0d", i, db[i].code));
+        regs.note_command(OP_WRITE_RULE, index[i], 0, 0, r);
+        usb.watch(regs.tl.at(db[i].cmd - 1), regs.tl.at(db[i].cmd), db[i].w_edge);
+      end
+      track_queue(drops, 3000);
+      check(drops.size() == 4, $sformatf("queue held %0d entries after the burst", drops.size()));
+      cycles(WriteTarget + 1500);
+      for (int i = 0; i < 4; i++) begin
+        $display(
+            "[%s] MEASURED bank %0d (%s) Write rule %0d index %0d: doorbell to commit (W to B) %0d cycles, doorbell to write-back done %0d cycles",
+            test_name, bank, env.rs.mode[bank] == MODE_IPV6 ? "IPv6" : "IPv4", i, index[i],
+            db[i].b_edge - db[i].w_edge, drops[i] - db[i].w_edge);
+        check(db[i].b_edge - db[i].w_edge <= WriteTarget,
+              "Write rule did not commit within 300 cycles");
+      end
+      $display(
+          "[%s] bank %0d: %0d keys accepted 300 or more cycles after a doorbell depended on it",
+          test_name, bank, usb.watch_sensitive - sensitive_before);
+      check(usb.watch_sensitive - sensitive_before >= 20, "too few keys depended on the burst");
+      usb.unwatch();
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // IPv6 Read rule, then Write rule of another index, saturating keys
+  // --------------------------------------------------------------------------
+  task automatic test_read_v6_write();
+    macl_upd_db_t db;
+    macl_rule_t   r;
+    int           read_index;
+    int           write_index;
+    int           state;
+    longint       drops       [$];
+    longint       rb_edge;
+    longint       rb_start;
+
+    setup_full(MODE_IPV4, MODE_IPV6);
+    traffic(100, 60);
+    cycles(100);
+    for (int n = 0; n < 2; n++) begin
+      do read_index = random_index(1); while (!env.rs.rule.exists(read_index));
+      do begin
+        write_index = random_index(1, n == 0);
+      end while (write_index % RulesPerModule == read_index % RulesPerModule);
+      focus.clear();
+      focus.add_index(write_index);
+      r = env.rgen.gen_rule(MODE_IPV6);
+      focus.add(r, MODE_IPV6);
+      regs.stage_rule(r);
+
+      regs.doorbell(OP_READ_RULE, read_index, 0, 0, db);
+      check(db.resp == RESP_OKAY, "Read rule refused");
+      rb_start = db.w_edge;
+      regs.doorbell(OP_WRITE_RULE, write_index, 0, 0, db);
+      check(db.resp == RESP_OKAY, "Write rule after Read rule refused");
+      regs.note_command(OP_WRITE_RULE, write_index, 0, 0, r);
+      track_queue(drops, 3000);
+      check(drops.size() == 1, "queue level after the write");
+      $display(
+          "[%s] MEASURED Write rule %0d behind Read rule %0d: W to B %0d cycles, write-back done %0d cycles after the doorbell",
+          test_name, write_index, read_index, db.b_edge - db.w_edge, drops[0] - db.w_edge);
+      check(db.b_edge - db.w_edge <= WriteTarget && drops[0] - db.w_edge <= WriteTarget,
+            "Write rule behind a readback did not commit within 300 cycles");
+
+      regs.wait_readback(state, rb_edge, 64);
+      $display("[%s] MEASURED IPv6 readback under saturating keys: %0d cycles", test_name,
+               rb_edge - rb_start);
+      check(state == int'(RB_DONE), $sformatf("IPv6 readback ended in state %0d", state));
+      regs.check_readback(rng.below(4));
+      regs.release_readback();
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Mixed banks, catch-all rules rewritten in both, keys interleaved
+  // --------------------------------------------------------------------------
+  task automatic test_mixed_catchall();
+    macl_upd_db_t db;
+    macl_rule_t   r;
+    int           index;
+    int unsigned  pick;
+    macl_mode_e   mode0;
+
+    mode0 = macl_mode_e'(rng.below(2));
+    setup_full(mode0, macl_mode_e'(!mode0), 70);
+    traffic(90, 50);
+    focus_percent = 30;
+    cycles(200);
+    for (int n = 0; n < 12; n++) begin
+      int bank = n % NUM_BANKS;
+
+      pick = rng.below(4);
+      case (pick)
+        0: index = bank * int'(BankRules);
+        1: index = random_index(bank, 1);
+        2: index = random_index(bank);
+        default: begin
+          index = bank * int'(BankRules) + int'(BankRules) - 1;
+          if (env.rs.mode[bank] == MODE_IPV6) index -= int'(RulesPerModule);
+        end
+      endcase
+      r = env.rgen.match_all();
+      focus.add_index(index);
+      focus.add(r, env.rs.type_of(index));
+      regs.write_rule(index, r, db);
+      cycles(150 + rng.below(300));
+      pick = rng.below(3);
+      case (pick)
+        0: regs.write_action(index, rng.next32(), db);
+        1: regs.delete_rule(index, db);
+        default: begin
+          r = env.rgen.gen_rule(env.rs.type_of(index));
+          focus.add(r, env.rs.type_of(index));
+          regs.write_rule(index, r, db);
+        end
+      endcase
+      cycles(100 + rng.below(300));
+    end
+    regs.wait_queue_empty();
+    cycles(300);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Random updates with random idle gaps
+  // --------------------------------------------------------------------------
+  task automatic test_random_gaps();
+    int op;
+    int percent;
+
+    setup_full(macl_mode_e'(rng.below(2)), macl_mode_e'(rng.below(2)), 60 + rng.below(41));
+    for (int phase = 0; phase < 8; phase++) begin
+      percent = (phase % 4 == 0) ? 100 : int'(rng.below(90));
+      traffic(percent, rng.below(101), (phase % 3 == 2) ? 60 + rng.below(41) : 100);
+      focus_percent = 20 + rng.below(50);
+      for (int i = 0; i < 6; i++) begin
+        random_command(1, percent < 80, op);
+        cycles(rng.chance(30) ? 0 : rng.below(250));
+      end
+
+      // write-back runs on idle cycles while intake is stopped
+      if (phase == 5) begin
+        regs.write_named("CTRL", 0);
+        for (int i = 0; i < 3; i++) random_command(0, 0, op);
+        regs.wait_queue_empty(2000);
+        regs.write_named("CTRL", reg_place("CTRL.INTAKE_EN", 1));
+      end
+      if (rng.chance(30)) begin
+        drain();
+        regs.set_default_action(rng.next32());
+      end
+    end
+    regs.wait_idle();
+    cycles(200);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Commit checkers followed at once by shadow writes
+  // --------------------------------------------------------------------------
+  task automatic test_commit_shadow();
+    macl_upd_db_t        db;
+    macl_bounds_t        bounds;
+    bit           [31:0] value;
+    int                  dir;
+    int                  number;
+    chandle              state;
+
+    setup_full(MODE_IPV4, macl_mode_e'(rng.below(2)), 50);
+    traffic(100, 30);
+    focus_percent = 0;
+    cycles(100);
+    for (int n = 0; n < 12; n++) begin
+      // new shadow values, commit, then immediately overwrite shadows
+      for (int i = 0; i < 3; i++) begin
+        dir    = rng.below(2);
+        number = rng.below(NUM_CHECKERS);
+        bounds.lower = 16'(rng.below(4096));
+        bounds.upper = bounds.lower + 16'(rng.below(30000));
+        regs.set_shadow(dir, number, bounds);
+      end
+      regs.doorbell(OP_COMMIT_CHECKERS, rng.below(4096), rng.below(2), rng.below(2), db);
+      check(db.resp == RESP_OKAY, "Commit checkers refused");
+      regs.note_command(OP_COMMIT_CHECKERS, 0, 0, 0, '0);
+      for (int i = 0; i < 4; i++) begin
+        dir    = rng.below(2);
+        number = rng.below(NUM_CHECKERS);
+        bounds.lower = 16'(rng.next32());
+        bounds.upper = 16'(rng.next32());
+        regs.write_reg(reg_addr(dir == 0 ? "SRC_SHADOW" : "DST_SHADOW", number), macl_regs_bounds(
+                       int'(bounds.lower), int'(bounds.upper)), RESP_OKAY,
+                       macl_upd_order_e'(rng.below(4)));
+        regs.shadow[dir][number] = bounds;
+        regs.tl.set_shadow(dir, number, bounds);
+      end
+      cycles(200 + rng.below(200));
+
+      // active bounds are those of the commit, shadows the later writes
+      state = regs.tl.last();
+      for (int d = 0; d < 2; d++) begin
+        for (int k = 0; k < NUM_CHECKERS; k++) begin
+          regs.read_named(d == 0 ? "SRC_ACTIVE" : "DST_ACTIVE", value, k);
+          check(value == macl_model_active_bounds(state, d, k), $sformatf(
+                "%s_ACTIVE%0d reads %h, expected %h",
+                d == 0 ? "SRC" : "DST",
+                k,
+                value,
+                macl_model_active_bounds(
+                    state, d, k
+                )
+                ));
+          regs.read_named(d == 0 ? "SRC_SHADOW" : "DST_SHADOW", value, k);
+          check(value == macl_model_shadow_bounds(state, d, k), $sformatf(
+                "%s_SHADOW%0d reads %h", d == 0 ? "SRC" : "DST", k, value));
+        end
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Two Read rule doorbells back to back
+  // --------------------------------------------------------------------------
+  task automatic test_read_twice();
+    macl_upd_db_t        db;
+    int                  first;
+    int                  second;
+    int                  state;
+    longint              at_edge;
+    bit           [31:0] value;
+
+    setup_full(MODE_IPV4, MODE_IPV6);
+    traffic(60, 40);
+    for (int n = 0; n < 6; n++) begin
+      do first = random_usable(); while (!env.rs.rule.exists(first) && rng.chance(90));
+      second = random_usable();
+      regs.doorbell(OP_READ_RULE, first, 0, 0, db);
+      check(db.resp == RESP_OKAY, "first Read rule refused");
+      regs.doorbell(OP_READ_RULE, second, 0, 0, db);
+      check(db.resp == RESP_SLVERR && db.code == int'(ERR_READBACK_BUSY), $sformatf(
+            "second Read rule: resp %0d code %0d, expected READBACK_BUSY", db.resp, db.code));
+      regs.read_named("ERROR", value);
+      check(reg_field("ERROR.READBACK_BUSY", value) == 1, "ERROR.READBACK_BUSY not set");
+      regs.write_named("ERROR", value);
+
+      if (n % 2 == 1) begin
+        // RELEASE while BUSY has no effect
+        regs.write_named("RB_CTRL", reg_place("RB_CTRL.RELEASE", 1));
+      end
+      regs.wait_readback(state, at_edge);
+      check(state == int'(RB_DONE), $sformatf("readback of %0d ended in state %0d", first, state));
+      regs.doorbell(OP_READ_RULE, second, 0, 0, db);
+      check(db.resp == RESP_SLVERR && db.code == int'(ERR_READBACK_BUSY),
+            "Read rule accepted in state DONE");
+      regs.check_readback(4 + rng.below(12));
+      regs.check_readback(rng.below(20));
+      regs.release_readback();
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // One bank IPv4 -> IPv6 -> IPv4 while the other keeps serving
+  // --------------------------------------------------------------------------
+  task automatic test_bank_switch();
+    macl_upd_db_t     db;
+    macl_upd_status_t st;
+    macl_rule_t       r;
+    int               index;
+    int               bank;
+
+    setup_full(MODE_IPV4, MODE_IPV4);
+    bank = rng.below(2);
+    traffic(100, 40);
+    focus_percent = 50;
+    cycles(200);
+    for (int step = 0; step < 2; step++) begin
+      macl_mode_e mode;
+
+      mode = (step == 0) ? MODE_IPV6 : MODE_IPV4;
+      focus.clear();
+      for (int i = 0; i < 4; i++) focus.add_index(random_index(bank, 1));
+      regs.set_bank_mode(bank, mode, db);
+      check(db.resp == RESP_OKAY, "Set bank mode refused");
+      regs.read_status(st);
+      check(st.bank_mode[bank] == mode, $sformatf(
+            "STATUS bank %0d mode %0d after Set bank mode", bank, st.bank_mode[bank]));
+      check(st.bank_mode[!bank] == MODE_IPV4, "other bank changed mode");
+      cycles(300);
+      for (int i = 0; i < 8; i++) begin
+        index = random_index(bank, i < 4);
+        r = (i == 7) ? env.rgen.match_all() : env.rgen.gen_rule(mode);
+        focus.add(r, mode);
+        regs.write_rule(index, r, db);
+        cycles(rng.below(100));
+      end
+      cycles(1500);
+    end
+    $display("[%s] bank %0d switched IPv4 -> IPv6 -> IPv4 under traffic", test_name, bank);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Every doorbell and access error
+  // --------------------------------------------------------------------------
+  task automatic expect_code(macl_upd_db_t db, int code, string what, bit check_irq = 1);
+    bit [31:0] value;
+
+    check(db.resp == RESP_SLVERR && db.code == code, $sformatf(
+          "%s: resp %0d code %0d, expected SLVERR code %0d", what, db.resp, db.code, code));
+    regs.read_named("ERROR", value);
+    check_eq({what, ": ERROR bit of the code"}, value & macl_regs_error_bit(code),
+             macl_regs_error_bit(code));
+    if (check_irq) begin
+      regs.read_named("IRQ_STATUS", value);
+      check_eq({what, ": IRQ_STATUS.CMD_ERROR"}, reg_field("IRQ.CMD_ERROR", value), 1);
+    end
+    regs.write_named("ERROR", macl_regs_error_bit(code));
+    regs.read_named("ERROR", value);
+    check_eq({what, ": ERROR bit after W1C"}, value & macl_regs_error_bit(code), 0);
+    regs.write_named("IRQ_STATUS", reg_place("IRQ.CMD_ERROR", 1));
+  endtask
+
+  task automatic test_errors();
+    macl_upd_db_t            db;
+    macl_upd_status_t        st;
+    macl_rule_t              r;
+    bit               [31:0] value;
+    bit               [31:0] old_value;
+    int                      bad;
+    int                      state;
+    longint                  at_edge;
+    int                      bad_ops   [5];
+    int                      rule_ops  [4];
+    macl_upd_db_t            full_db   [4];
+
+    bad_ops  = '{0, 7, 8, 12, 15};
+    rule_ops = '{OP_WRITE_RULE, OP_DELETE_RULE, OP_WRITE_ACTION, OP_READ_RULE};
+    setup_full(MODE_IPV4, MODE_IPV6, 50);
+    bad = index_of(1, 1, rng.below(RulesPerModule));
+
+    // bad opcode, every channel order
+    foreach (bad_ops[i]) begin
+      int op = bad_ops[i];
+
+      regs.doorbell(op, rng.below(4096), rng.below(2), rng.below(2), db, macl_upd_order_e'(i % 4));
+      expect_code(db, ERR_BAD_OPCODE, $sformatf("opcode %0d", op));
+    end
+    regs.doorbell(9, bad, 1, 1, db, ORDER_W_FIRST);
+    expect_code(db, ERR_BAD_OPCODE, "bad opcode with a bad index");
+
+    // bad index: module 1 of the IPv6 bank
+    foreach (rule_ops[i]) begin
+      int op = rule_ops[i];
+
+      regs.doorbell(op, bad, 0, 0, db, macl_upd_order_e'(i % 4));
+      expect_code(db, ERR_BAD_INDEX, $sformatf("opcode %0d on index %0d", op, bad));
+    end
+    regs.read_status(st);
+    check_eq("QUEUE_LEVEL after refused doorbells", st.queue_level, 0);
+    check_eq("RB_STATE after refused doorbells", st.rb_state, RB_IDLE);
+    regs.doorbell(OP_COMMIT_CHECKERS, bad, 1, 1, db, ORDER_AW_FIRST);
+    check(db.resp == RESP_OKAY, "Commit checkers with an index refused");
+
+    // queue full under saturating keys, then BAD_INDEX before QUEUE_FULL.
+    // One staged rule serves all four writes, so the doorbells come well
+    // inside one write-back.
+    traffic(100, 40);
+    cycles(50);
+    r = env.rgen.gen_rule(MODE_IPV4);
+    regs.stage_rule(r);
+    for (int i = 0; i < int'(QUEUE_DEPTH); i++) begin
+      int index = random_index(0);
+
+      regs.doorbell(OP_WRITE_RULE, index, 0, 0, db, macl_upd_order_e'(i % 4));
+      check(db.resp == RESP_OKAY, "Write rule refused before the queue was full");
+      regs.note_command(OP_WRITE_RULE, index, 0, 0, r);
+    end
+    regs.doorbell(OP_DELETE_RULE, random_index(0), 0, 0, full_db[0], ORDER_W_FIRST);
+    regs.doorbell(OP_WRITE_ACTION, random_index(0), 0, 0, full_db[1], ORDER_AW_FIRST);
+    regs.doorbell(OP_SET_BANK_MODE, 0, 0, 1, full_db[2]);
+    regs.doorbell(OP_WRITE_RULE, bad, 0, 0, full_db[3]);
+    regs.read_status(st);
+    check_eq("QUEUE_LEVEL with four commands queued", st.queue_level, QUEUE_DEPTH);
+    regs.doorbell(OP_COMMIT_CHECKERS, 0, 0, 0, db);
+    check(db.resp == RESP_OKAY, "Commit checkers refused with the queue full");
+    regs.read_named("ERROR_CODE", value);
+    check_eq("ERROR_CODE after the last refusal", reg_field("ERROR_CODE.CODE", value),
+             ERR_BAD_INDEX);
+    for (int i = 0; i < 3; i++) begin
+      check(full_db[i].resp == RESP_SLVERR && full_db[i].code == int'(ERR_QUEUE_FULL), $sformatf(
+            "queue command %0d with the queue full: resp %0d code %0d",
+            i,
+            full_db[i].resp,
+            full_db[i].code
+            ));
+    end
+    expect_code(full_db[3], ERR_BAD_INDEX, "bad index with the queue full");
+    expect_code(full_db[0], ERR_QUEUE_FULL, "queue command with the queue full", 0);
+
+    // readback busy, then BAD_INDEX before READBACK_BUSY
+    regs.doorbell(OP_READ_RULE, random_index(0), 0, 0, db);
+    check(db.resp == RESP_OKAY, "Read rule refused with an idle readback");
+    regs.doorbell(OP_READ_RULE, random_index(1), 0, 0, db, ORDER_W_FIRST);
+    expect_code(db, ERR_READBACK_BUSY, "Read rule while busy");
+    regs.doorbell(OP_READ_RULE, bad, 0, 0, db, ORDER_AW_FIRST);
+    expect_code(db, ERR_BAD_INDEX, "bad index while the readback is busy");
+    traffic(50, 40);
+    regs.wait_readback(state, at_edge);
+    check(state == int'(RB_DONE), $sformatf("readback ended in state %0d", state));
+    regs.check_readback();
+    regs.release_readback();
+    regs.wait_queue_empty();
+
+    // writes in both channel orders, good and bad
+    for (int i = 0; i < 8; i++) begin
+      macl_upd_order_e order = (i % 2 == 0) ? ORDER_AW_FIRST : ORDER_W_FIRST;
+
+      regs.read_reg(staging_addr(STG_ACTION), old_value);
+      value = rng.next32();
+      regs.write_reg(staging_addr(STG_ACTION), value, RESP_OKAY, order);
+      regs.staging[STG_ACTION] = value;
+      env.axi.staging_cache[STG_ACTION] = value;
+      regs.tl.set_staging(STG_ACTION, value);
+      regs.read_reg(staging_addr(STG_ACTION), old_value);
+      check(old_value == value, "staging write lost in channel order test");
+      regs.write_reg(reg_addr("RB_STATUS"), rng.next32(), RESP_SLVERR, order);
+      regs.write_reg(12'h3F0, rng.next32(), RESP_SLVERR, order);
+      regs.write_reg(reg_addr("SRC_VALUE", 0) + 12'h2, rng.next32(), RESP_SLVERR, order);
+      regs.read_reg(12'h3F0, value, RESP_SLVERR, 6);
+      check(value == 0, "unmapped read returned data");
+      begin
+        int         index = random_usable();
+        macl_rule_t action_only;
+
+        action_only        = '0;
+        action_only.action = regs.staging[STG_ACTION];
+        regs.doorbell(OP_WRITE_ACTION, index, 0, 0, db, order);
+        check(db.resp == RESP_OKAY || db.code == int'(ERR_QUEUE_FULL),
+              "Write action refused in channel order test");
+        if (db.resp == RESP_OKAY) regs.note_command(OP_WRITE_ACTION, index, 0, 0, action_only);
+      end
+      regs.doorbell(13, 0, 0, 0, db, order);
+      expect_code(db, ERR_BAD_OPCODE, "bad opcode in channel order test");
+    end
+
+    // accesses that are no doorbell leave ERROR and CMD_ERROR alone
+    regs.write_named("ERROR", reg_const("ERROR_ALL"));
+    regs.write_named("IRQ_STATUS", reg_const("IRQ_ALL"));
+    regs.write_reg(reg_addr("ID"), 0, RESP_SLVERR);
+    regs.write_reg(12'h400, 0, RESP_SLVERR);
+    regs.read_named("ERROR", value);
+    check(value == 0, "ERROR set by an access that was no doorbell");
+    regs.read_named("IRQ_STATUS", value);
+    check(reg_field("IRQ.CMD_ERROR", value) == 0,
+          "CMD_ERROR set by an access that was no doorbell");
+    // BAD_INDEX follows the mode after all committed commands, queued or not
+    traffic(100, 40);
+    for (int n = 0; n < 2; n++) begin
+      int row = rng.below(RulesPerModule);
+
+      regs.set_bank_mode(0, MODE_IPV6, db);
+      regs.doorbell(OP_WRITE_RULE, index_of(0, 1, row), 0, 0, db, ORDER_TOGETHER);
+      expect_code(db, ERR_BAD_INDEX, "Write rule to module 1 behind a queued Set bank mode");
+      regs.doorbell(OP_READ_RULE, index_of(0, 1, row), 0, 0, db);
+      expect_code(db, ERR_BAD_INDEX, "Read rule of module 1 behind a queued Set bank mode");
+      regs.set_bank_mode(0, MODE_IPV4, db);
+      r = env.rgen.gen_rule(MODE_IPV4);
+      regs.stage_rule(r);
+      regs.doorbell(OP_WRITE_RULE, index_of(0, 1, row), 0, 0, db);
+      check(db.resp == RESP_OKAY || db.code == int'(ERR_QUEUE_FULL),
+            "Write rule to module 1 refused after the bank went back to IPv4");
+      if (db.resp == RESP_OKAY) regs.note_command(OP_WRITE_RULE, index_of(0, 1, row), 0, 0, r);
+    end
+
+    regs.wait_idle();
+    $display("[%s] refusals: %0d QUEUE_FULL, %0d READBACK_BUSY, %0d BAD_INDEX, %0d BAD_OPCODE",
+             test_name, regs.refusals(ERR_QUEUE_FULL), regs.refusals(ERR_READBACK_BUSY),
+             regs.refusals(ERR_BAD_INDEX), regs.refusals(ERR_BAD_OPCODE));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Readback of every field in both modes
+  // --------------------------------------------------------------------------
+  task automatic read_and_check(int index);
+    int state;
+
+    regs.read_rule(index, state, 1, rng.below(6));
+    check(state == int'(RB_DONE), $sformatf("readback of %0d ended in state %0d", index, state));
+  endtask
+
+  task automatic test_readback_fields();
+    macl_upd_db_t db;
+    macl_rule_t   r;
+    int           index;
+    int           fresh   [$];
+    int           deleted;
+
+    regs.set_bank_mode(1, MODE_IPV6, db);
+    env.rgen.gen_bounds(env.rs);
+    regs.load_bounds(env.rs.bounds);
+    traffic(30, 50);
+
+    // never written since reset
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      index = random_index(bank);
+      fresh.push_back(index);
+      read_and_check(index);
+    end
+
+    // directed field patterns
+    for (int n = 0; n < 16; n++) begin
+      macl_mode_e mode;
+
+      index = random_index(n % 2);
+      while (index inside {fresh}) index = random_index(n % 2);
+      mode = env.rs.type_of(index);
+      r = env.rgen.gen_rule(mode);
+      case (n / 2)
+        0: begin
+          r.src_value = rng.bits128();
+          r.dst_value = rng.bits128();
+          r.src_mask = '1;
+          r.dst_mask = '1;
+          r.sport_mask = '1;
+          r.dport_mask = '1;
+          r.proto_mask = '1;
+          r.sport_use_checker = 0;
+          r.dport_use_checker = 0;
+        end
+        1: begin
+          r.sport_use_checker = 1;
+          r.dport_use_checker = 1;
+          r.sport_checker = 4'd15;
+          r.dport_checker = 4'd0;
+        end
+        2: begin
+          r = env.rgen.match_all();
+        end
+        3: begin
+          r.src_value = rng.bits128();
+          r.src_mask = rng.bits128();
+          r.dst_value = rng.bits128();
+          r.dst_mask = rng.bits128();
+          r.sport_value = 16'(rng.next32());
+          r.sport_mask = 16'(rng.next32());
+          r.dport_value = 16'(rng.next32());
+          r.dport_mask = 16'(rng.next32());
+          r.proto_value = 8'(rng.next32());
+          r.proto_mask = 8'(rng.next32());
+          r.sport_use_checker = 0;
+          r.dport_use_checker = 0;
+        end
+        4: begin
+          r.sport_use_checker = 1;
+          r.sport_checker = 4'(rng.next32());
+          r.dport_use_checker = 0;
+          r.dport_value = 16'hFFFF;
+          r.dport_mask = 16'hFFFF;
+        end
+        5: begin
+          r.src_mask = prefix_mask(mode == MODE_IPV6 ? ADDR_W : V4_ADDR_W, 1);
+          r.dst_mask = prefix_mask(mode == MODE_IPV6 ? ADDR_W : V4_ADDR_W,
+                                   mode == MODE_IPV6 ? ADDR_W - 1 : V4_ADDR_W - 1);
+          r.action = '1;
+        end
+        default: ;
+      endcase
+      if (n == 3) index = index_of(0, 1, RulesPerModule - 1);
+      regs.write_rule(index, r, db);
+      read_and_check(index);
+    end
+
+    // random rules, then a delete and a Write action
+    for (int n = 0; n < 8; n++) begin
+      index = random_usable();
+      r = env.rgen.gen_rule(env.rs.type_of(index));
+      regs.write_rule(index, r, db);
+      if (n % 3 == 1) regs.write_action(index, rng.next32(), db);
+      if (n % 3 == 2) begin
+        regs.delete_rule(index, db);
+        deleted = index;
+      end
+      read_and_check(index);
+    end
+    read_and_check(deleted);
+
+    // a rule of a bank after Set bank mode
+    index = random_index(0);
+    regs.write_rule(index, env.rgen.gen_rule(env.rs.type_of(index)), db);
+    regs.set_bank_mode(0, MODE_IPV4, db);
+    read_and_check(index);
+    regs.wait_idle();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Delete rule then Write action, Write rule then Write action, same index
+  // --------------------------------------------------------------------------
+  task automatic test_delete_action();
+    macl_upd_db_t        db;
+    macl_rule_t          r;
+    int                  x;
+    int                  y;
+    int                  z;
+    bit           [31:0] action;
+    longint              hits_y;
+
+    setup_full(MODE_IPV4, MODE_IPV6);
+    traffic(100, 50);
+    focus_percent = 60;
+    cycles(100);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      x = bank * int'(BankRules) + 1 + int'(rng.below(4));
+      y = bank * int'(BankRules);
+      focus.clear();
+      focus.add_index(x);
+      focus.add_index(y);
+
+      // other commands queued ahead
+      for (int i = 0; i < 2; i++) begin
+        int other = far_index(!bank);
+
+        r = env.rgen.gen_rule(env.rs.type_of(other));
+        regs.write_rule(other, r, db);
+      end
+
+      // Delete rule x then Write action x
+      regs.delete_rule(x, db);
+      check(db.resp == RESP_OKAY, "Delete rule refused");
+      usb.forbid_from[x] = db.b_edge;
+      regs.write_action(x, rng.next32(), db);
+
+      // Write rule y then Write action y, with more queued behind. The rule
+      // matches ports by value, so an empty checker range cannot hide it.
+      r = env.rgen.gen_rule(env.rs.type_of(y));
+      r.sport_use_checker = 0;
+      r.dport_use_checker = 0;
+      focus.add(r, env.rs.type_of(y));
+      regs.write_rule(y, r, db);
+      action = rng.next32();
+      regs.write_action(y, action, db);
+      check(db.resp == RESP_OKAY, "Write action refused");
+      usb.action_from[y] = db.b_edge;
+      usb.action_need[y] = action;
+      r.action = action;
+      focus.add(r, env.rs.type_of(y));
+      begin
+        int other = far_index(!bank);
+
+        regs.write_rule(other, env.rgen.gen_rule(env.rs.type_of(other)), db);
+      end
+
+      // two Write rules of z, then Delete rule and Write rule of z
+      z = bank * int'(BankRules) + 8 + int'(rng.below(8));
+      focus.add_index(z);
+      for (int i = 0; i < 3; i++) begin
+        r = env.rgen.gen_rule(env.rs.type_of(z));
+        focus.add(r, env.rs.type_of(z));
+        if (i == 2) regs.delete_rule(z, db);
+        regs.write_rule(z, r, db);
+      end
+      hits_y = usb.directed_checked;
+      regs.wait_queue_empty(4000);
+      cycles(1500);
+      $display("[%s] bank %0d: %0d results hit index %0d with the new action", test_name, bank,
+               usb.directed_checked - hits_y, y);
+      check(usb.directed_checked - hits_y >= 50, "new rule rarely hit after Write action");
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Read rule, Set bank mode, Write rule in the same bank
+  // --------------------------------------------------------------------------
+  task automatic test_read_mode_write();
+    macl_upd_db_t db;
+    macl_rule_t   r;
+    int           row;
+    int           index;
+    int           state;
+    int           bank;
+    longint       at_edge;
+    int           done_count;
+    int           superseded_count;
+
+    setup_full(MODE_IPV4, MODE_IPV4);
+    traffic(100, 40);
+    focus_percent = 30;
+    done_count = 0;
+    superseded_count = 0;
+    for (int n = 0; n < 4; n++) begin
+      macl_mode_e mode;
+
+      bank = n % NUM_BANKS;
+      row  = rng.below(RulesPerModule);
+      if (env.rs.mode[bank] == MODE_IPV4) index = index_of(bank, 1, row);
+      else index = index_of(bank, 0, row);
+      if (!env.rs.rule.exists(index)) begin
+        r = env.rgen.gen_rule(env.rs.type_of(index));
+        regs.write_rule(index, r, db);
+        regs.wait_queue_empty();
+      end
+
+      // Read rule, Set bank mode, Write rule of the same row
+      mode = (n < 2) ? macl_mode_e'(!env.rs.mode[bank]) : env.rs.mode[bank];
+      regs.doorbell(OP_READ_RULE, index, 0, 0, db);
+      check(db.resp == RESP_OKAY, "Read rule refused");
+      regs.set_bank_mode(bank, mode, db);
+      r = env.rgen.gen_rule(mode);
+      focus.add(r, mode);
+      regs.write_rule(index_of(bank, 0, row), r, db);
+      regs.wait_readback(state, at_edge);
+      if (state == int'(RB_DONE)) begin
+        done_count++;
+        regs.check_readback(rng.below(4));
+      end else begin
+        superseded_count++;
+        check(state == int'(RB_SUPERSEDED), $sformatf("readback ended in state %0d", state));
+      end
+      regs.release_readback();
+
+      // Read rule just after Set bank mode never sees a flushed rule valid
+      index = random_index(!bank);
+      if (!env.rs.rule.exists(index)) begin
+        regs.write_rule(index, env.rgen.gen_rule(env.rs.type_of(index)), db);
+        regs.wait_queue_empty();
+      end
+      regs.set_bank_mode(!bank, macl_mode_e'(rng.below(2)), db);
+      if (!env.rs.usable(index)) index = index - int'(RulesPerModule);
+      regs.doorbell(OP_READ_RULE, index, 0, 0, db);
+      check(db.resp == RESP_OKAY, "Read rule after Set bank mode refused");
+      check(regs.rb_flags[0] == 0, "model holds a rule of a flushed bank");
+      regs.wait_readback(state, at_edge);
+      check(state == int'(RB_DONE), $sformatf(
+            "readback after Set bank mode ended in state %0d", state));
+      regs.check_readback();
+      regs.release_readback();
+      for (int i = 0; i < 3; i++) begin
+        index = random_index(!bank, 1);
+        r = env.rgen.gen_rule(env.rs.type_of(index));
+        focus.add(r, env.rs.type_of(index));
+        regs.write_rule(index, r, db);
+      end
+    end
+    $display("[%s] Read rule, Set bank mode, Write rule: %0d readbacks intact, %0d superseded",
+             test_name, done_count, superseded_count);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Read rule superseded by a Write rule of the same bank and row
+  // --------------------------------------------------------------------------
+  task automatic test_read_supersede();
+    macl_upd_db_t        db;
+    macl_rule_t          r;
+    int                  index;
+    int                  state;
+    int                  writes;
+    longint              at_edge;
+    longint              drops   [$];
+    longint              start;
+    bit           [31:0] value;
+
+    setup_full(MODE_IPV4, MODE_IPV4);
+    traffic(100, 0);
+    focus_percent = 40;
+    cycles(100);
+    regs.write_named("IRQ_STATUS", reg_const("IRQ_ALL"));
+    for (int n = 0; n < 2; n++) begin
+      do index = random_index(n); while (!env.rs.rule.exists(index));
+      regs.clear_stats();
+      regs.doorbell(OP_READ_RULE, index, 0, 0, db);
+      check(db.resp == RESP_OKAY, "Read rule refused");
+
+      // same bank and row, the other module on the second pass
+      r = env.rgen.gen_rule(MODE_IPV4);
+      focus.add(r, MODE_IPV4);
+      regs.write_rule(n == 0 ? index : index ^ int'(RulesPerModule), r, db);
+      check(db.resp == RESP_OKAY, "superseding Write rule refused");
+      start  = db.w_edge;
+
+      // keep the queue full for a while
+      writes = 0;
+      while (longint'(tb_if.cycle) - start < 1800) begin
+        int other = random_usable();
+
+        r = env.rgen.gen_rule(env.rs.type_of(other));
+        regs.write_rule(other, r, db);
+        writes++;
+      end
+      regs.wait_readback(state, at_edge);
+      check(state == int'(RB_SUPERSEDED), $sformatf(
+            "readback ended in state %0d, expected SUPERSEDED", state));
+      regs.read_named("IRQ_STATUS", value);
+      check(reg_field("IRQ.RB_DONE", value) == 1, "RB_DONE not set by SUPERSEDED");
+      regs.write_named("IRQ_STATUS", reg_const("IRQ_ALL"));
+      track_queue(drops, 3000);
+      $display(
+          "[%s] MEASURED pass %0d: %0d Write rules accepted in %0d cycles (%.1f cycles per rule), longest refusal %0d cycles, W to B %0d..%0d cycles",
+          test_name, n, writes, drops[drops.size()-1] - start,
+          real'(drops[drops.size()-1] - start) / real'(writes + 1), regs.longest_refusal,
+          regs.commit_min, regs.commit_max);
+      check(regs.longest_refusal <= WriteTarget,
+            "a doorbell was refused for longer than one write-back");
+      check(writes >= 5, "queue did not drain behind a superseded readback");
+      regs.release_readback();
+
+      // a retry now completes
+      regs.read_rule(index, state);
+      check(state == int'(RB_DONE), $sformatf("retried readback ended in state %0d", state));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset in mid-update and mid-readback, access right after reset
+  // --------------------------------------------------------------------------
+  task automatic first_cycle_access(bit queue_idle);
+    bit               [31:0] value;
+    bit               [ 1:0] resp;
+    longint                  release_edge;
+    macl_upd_status_t        st;
+
+    release_reset();
+    release_edge = longint'(tb_if.cycle);
+    reset_release_edge = release_edge;
+    accept_watch_from = release_edge;
+    check(tb_if.key_valid_i === 1'b1, "no key offered in the first cycle after reset");
+    regs.read_paced(reg_addr("ID"), 0, 0, value, resp);
+    check(resp == RESP_OKAY && value == reg_const("ID_VALUE"), $sformatf(
+          "ID read in the first cycle after reset: resp %0d data %h", resp, value));
+
+    // the block leaves reset two edges after rst_ni rises
+    $display("[%s] MEASURED AR handshake %0d edges after the first edge out of reset", test_name,
+             regs.last_ar_edge - release_edge);
+    check(regs.last_ar_edge >= release_edge + 2, "AR accepted while the block was in reset");
+
+    // the last edge at which STATUS still showed initialization running
+    init_running_edge = release_edge;
+    do begin
+      regs.read_paced(reg_addr("STATUS"), 0, 0, value, resp);
+      if (reg_field("STATUS.INIT_DONE", value) == 0) init_running_edge = regs.last_ar_edge;
+    end while (reg_field(
+        "STATUS.INIT_DONE", value
+    ) == 0 && tb_if.cycle < release_edge + 2000);
+    $display("[%s] MEASURED INIT_DONE read 0 up to %0d and 1 at %0d edges after release",
+             test_name, init_running_edge - release_edge, regs.last_ar_edge - release_edge);
+    regs.read_status(st);
+    if (queue_idle) check_eq("QUEUE_LEVEL after reset", st.queue_level, 0);
+    check(
+        st.rb_state == int'(RB_IDLE) && st.bank_mode[0] == MODE_IPV4 &&
+          st.bank_mode[1] == MODE_IPV4,
+        $sformatf("STATUS %h after reset", st.raw));
+    regs.read_named("RB_STATUS", value);
+    check(value == reg_const("RB_STATUS_RESET"), $sformatf("RB_STATUS %h after reset", value));
+    regs.read_named("DEFAULT_ACTION", value);
+    check(value == 0, "DEFAULT_ACTION not reset");
+    regs.read_named("SRC_ACTIVE", value, rng.below(16));
+    check(value == 0, "active bounds not reset");
+    while (accept_watch_from >= 0 && longint'(tb_if.cycle) - release_edge < 2000) cycles(1);
+    check(accept_watch_from < 0, "no key accepted after reset");
+    $display("[%s] MEASURED first key accepted %0d cycles after the first edge out of reset",
+             test_name, first_accept_edge - release_edge);
+  endtask
+
+  task automatic test_reset_mid();
+    macl_upd_db_t            db;
+    macl_rule_t              r;
+    int                      index;
+    int                      state;
+    bit               [31:0] value;
+    macl_upd_status_t        st;
+    longint                  hits_before;
+    int                      written     [$];
+
+    setup_full(MODE_IPV4, MODE_IPV6);
+    traffic(100, 40);
+    focus_percent = 40;
+    cycles(100);
+
+    // reset in mid-update, queue full
+    for (int i = 0; i < int'(QUEUE_DEPTH); i++) begin
+      index = random_usable();
+      r = env.rgen.gen_rule(env.rs.type_of(index));
+      focus.add(r, env.rs.type_of(index));
+      regs.write_rule(index, r, db);
+    end
+    cycles(100 + rng.below(200));
+    regs.read_status(st);
+    check(st.queue_level > 0, "queue empty before reset");
+    check(usb.outstanding() > 0, "no key in flight at reset");
+    assert_reset(2 + rng.below(5));
+    hits_before = usb.hits;
+    first_cycle_access(1);
+    check(usb.hits == hits_before, "a rule matched after reset");
+
+    // rules again, a doorbell right after a reset, then reset in mid-readback
+    env.rgen.gen_bounds(env.rs);
+    regs.load_bounds(env.rs.bounds);
+    for (int i = 0; i < 6; i++) begin
+      index = random_index(0, i < 3);
+      r = env.rgen.gen_rule(MODE_IPV4);
+      focus.add(r, MODE_IPV4);
+      regs.write_rule(index, r, db);
+      written.push_back(index);
+    end
+    regs.wait_queue_empty();
+    cycles(300);
+    regs.doorbell(OP_READ_RULE, index, 0, 0, db);
+    check(db.resp == RESP_OKAY, "Read rule refused");
+    cycles(200 + rng.below(200));
+    regs.read_named("RB_STATUS", value);
+    check(reg_field("RB_STATUS.STATE", value) == RB_BUSY, "readback not busy at reset");
+    assert_reset(2 + rng.below(5));
+    usb.check_b_latency = 0;
+    fork
+      first_cycle_access(0);
+      begin
+        // a doorbell taken before initialization ends
+        #0.5;
+        regs.doorbell(OP_WRITE_RULE, index, 0, 0, db, ORDER_TOGETHER);
+        check(db.resp == RESP_OKAY, "Write rule right after reset refused");
+        regs.note_command(OP_WRITE_RULE, index, 0, 0, '0);
+        $display(
+            "[%s] MEASURED doorbell in the first cycle after reset: W %0d, B %0d edges after release",
+            test_name, db.w_edge - reset_release_edge, db.b_edge - reset_release_edge);
+        check(db.w_edge >= reset_release_edge + 2, "W accepted while the block was in reset");
+      end
+    join
+    check(db.b_edge > init_running_edge, $sformatf(
+          "B of a doorbell at edge %0d, before initialization ended (INIT_DONE 0 at edge %0d)",
+          db.b_edge,
+          init_running_edge
+          ));
+    usb.check_b_latency = 1;
+    regs.read_rule(index, state);
+    check(state == int'(RB_DONE), "readback after reset did not complete");
+    check(regs.rb_flags[0] == 1, "model lost the rule written after reset");
+    foreach (written[i]) begin
+      if (written[i] == index) continue;
+      regs.read_rule(written[i], state);
+      check_eq("readback state", state, RB_DONE);
+      check_eq("model valid bit of a rule written before reset", regs.rb_flags[0], 0);
+      break;
+    end
+    regs.wait_idle();
+    cycles(300);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Key intake resumes once INIT_DONE reads 1 after a reset
+  // --------------------------------------------------------------------------
+  task automatic test_reset_ready();
+    bit     [31:0] value;
+    bit     [ 1:0] resp;
+    longint        release_edge;
+    longint        known_edge;
+    longint        first_accept;
+    longint        worst;
+
+    traffic(100, 30);
+    cycles(200);
+    worst = 0;
+    for (int n = 0; n < 3; n++) begin
+      assert_reset(2 + rng.below(5));
+      release_reset();
+      release_edge = longint'(tb_if.cycle);
+      accept_watch_from = release_edge;
+      do begin
+        regs.read_paced(reg_addr("STATUS"), 0, 0, value, resp);
+      end while (reg_field(
+          "STATUS.INIT_DONE", value
+      ) == 0 && tb_if.cycle < release_edge + 2000);
+      known_edge = longint'(tb_if.cycle) - 1;
+      while (accept_watch_from >= 0 && longint'(tb_if.cycle) - release_edge < 2000) cycles(1);
+      check(accept_watch_from < 0, "no key accepted after reset");
+      first_accept = first_accept_edge;
+      $display(
+          "[%s] MEASURED reset %0d: INIT_DONE read 1 at edge %0d, first key accepted at edge %0d after release",
+          test_name, n, known_edge - release_edge, first_accept - release_edge);
+      if (first_accept - known_edge > worst) worst = first_accept - known_edge;
+      cycles(300);
+    end
+
+    // keys are offered throughout, INTAKE_EN is 1, credits are free and the
+    // engine has no work, so key_ready_o must be high once INIT_DONE is 1
+    check(worst <= 3, $sformatf("key_ready_o low %0d cycles after INIT_DONE read 1", worst));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Interrupt status, enable and irq_o
+  // --------------------------------------------------------------------------
+  task automatic expect_irq(bit level, string what);
+    cycles(2);
+    check(tb_if.irq_o === level, $sformatf("%s: irq_o %b, expected %b", what, tb_if.irq_o, level));
+  endtask
+
+  task automatic irq_status(output bit [31:0] value);
+    regs.read_named("IRQ_STATUS", value);
+  endtask
+
+  task automatic test_irq();
+    macl_upd_db_t        db;
+    macl_rule_t          r;
+    bit           [31:0] value;
+    int                  state;
+    int                  index;
+    bit           [31:0] bit_of  [3];
+    string               name_of [3];
+    longint              at_edge;
+
+    env.rgen.gen_bounds(env.rs);
+    regs.load_bounds(env.rs.bounds);
+    traffic(50, 30);
+    bit_of[0] = reg_place("IRQ.RB_DONE", 1);
+    bit_of[1] = reg_place("IRQ.CMD_ERROR", 1);
+    bit_of[2] = reg_place("IRQ.QUEUE_EMPTY", 1);
+    name_of   = '{"RB_DONE", "CMD_ERROR", "QUEUE_EMPTY"};
+    regs.wait_idle();
+    regs.write_named("IRQ_STATUS", reg_const("IRQ_ALL"));
+    irq_status(value);
+    check(value == 0, $sformatf("IRQ_STATUS %h after clearing", value));
+    expect_irq(0, "nothing pending");
+
+    for (int n = 0; n < 3; n++) begin
+      // raise one status bit with its enable off
+      case (n)
+        0: begin
+          index = random_index(0);
+          regs.write_rule(index, env.rgen.gen_rule(MODE_IPV4), db);
+          regs.wait_queue_empty();
+          regs.write_named("IRQ_STATUS", bit_of[2]);
+          regs.read_rule(index, state, 0);
+          check(state == int'(RB_DONE), "readback did not finish");
+        end
+        1: begin
+          regs.doorbell(14, 0, 0, 0, db);
+          check(db.resp == RESP_SLVERR, "bad opcode accepted");
+        end
+        default: begin
+          index = random_index(0);
+          r = env.rgen.gen_rule(MODE_IPV4);
+          regs.write_rule(index, r, db);
+          regs.wait_queue_empty();
+        end
+      endcase
+      cycles(4);
+      irq_status(value);
+      check((value & bit_of[n]) != 0, $sformatf("IRQ_STATUS.%s not set (%h)", name_of[n], value));
+      regs.write_named("IRQ_ENABLE", reg_const("IRQ_ALL") & ~bit_of[n]);
+      value &= reg_const("IRQ_ALL") & ~bit_of[n];
+      expect_irq(value != 0, $sformatf("%s pending, disabled", name_of[n]));
+      regs.write_named("IRQ_STATUS", reg_const("IRQ_ALL") & ~bit_of[n]);
+      expect_irq(0, $sformatf("only %s pending, disabled", name_of[n]));
+
+      // enable: irq_o rises
+      regs.write_named("IRQ_ENABLE", bit_of[n]);
+      expect_irq(1, $sformatf("%s pending and enabled", name_of[n]));
+
+      // W1C with the bit clear leaves it, strobes off leave it
+      regs.write_named("IRQ_STATUS", ~bit_of[n]);
+      expect_irq(1, $sformatf("%s after writing 0 to it", name_of[n]));
+      regs.write_reg(reg_addr("IRQ_STATUS"), '1, RESP_OKAY, ORDER_RANDOM, 4'b0000);
+      expect_irq(1, $sformatf("%s after a write with no strobes", name_of[n]));
+      irq_status(value);
+      check((value & bit_of[n]) != 0, $sformatf("IRQ_STATUS.%s cleared by a write of 0", name_of[n]
+            ));
+
+      // disable and enable again
+      regs.write_named("IRQ_ENABLE", 0);
+      expect_irq(0, $sformatf("%s disabled", name_of[n]));
+      regs.write_named("IRQ_ENABLE", bit_of[n]);
+      expect_irq(1, $sformatf("%s enabled again", name_of[n]));
+
+      // W1C clears it and irq_o falls
+      regs.write_named("IRQ_STATUS", bit_of[n]);
+      expect_irq(0, $sformatf("%s cleared", name_of[n]));
+      irq_status(value);
+      check((value & bit_of[n]) == 0, $sformatf("IRQ_STATUS.%s not cleared", name_of[n]));
+      if (n == 0) regs.release_readback();
+      regs.write_named("IRQ_ENABLE", 0);
+      regs.write_named("IRQ_STATUS", reg_const("IRQ_ALL"));
+    end
+
+    // all enabled: each event raises irq_o by itself
+    regs.write_named("IRQ_ENABLE", reg_const("IRQ_ALL"));
+    expect_irq(0, "all enabled, none pending");
+    regs.doorbell(OP_READ_RULE, index_of(0, 1, 0), 0, 0, db);
+    check(db.resp == RESP_OKAY, "Read rule refused");
+    regs.wait_readback(state, at_edge);
+    expect_irq(1, "readback done with all enabled");
+    regs.write_named("IRQ_STATUS", reg_const("IRQ_ALL"));
+    expect_irq(0, "cleared with all enabled");
+    regs.release_readback();
+    regs.write_named("IRQ_ENABLE", 0);
+  endtask
+
+  // ==========================================================================
+  // Dispatcher
+  // ==========================================================================
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "regmap";
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    $display("[%s] seed %0d", test_name, seed);
+
+    env   = new(tb_if, {32'(seed), 32'h55504454}, RulesPerModule);
+    rng   = new({32'(seed), 32'h0BEEF00D});
+    regs  = new(tb_if, env.axi, env.tl, env.rs, rng.fork_child());
+    usb   = new(tb_if, RulesPerModule, test_name);
+    focus = new(rng.fork_child(), env.rs, env.rgen);
+    start_up();
+
+    case (test_name)
+      "regmap":          test_regmap();
+      "saturate":        test_saturate();
+      "burst4":          test_burst4();
+      "read_v6_write":   test_read_v6_write();
+      "mixed_catchall":  test_mixed_catchall();
+      "random_gaps":     test_random_gaps();
+      "commit_shadow":   test_commit_shadow();
+      "read_twice":      test_read_twice();
+      "bank_switch":     test_bank_switch();
+      "errors":          test_errors();
+      "readback_fields": test_readback_fields();
+      "delete_action":   test_delete_action();
+      "read_mode_write": test_read_mode_write();
+      "read_supersede":  test_read_supersede();
+      "reset_mid":       test_reset_mid();
+      "irq":             test_irq();
+      "reset_ready":     test_reset_ready();
+      default:           fail($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+endmodule

@@ -1,0 +1,28 @@
+# ============================================================================
+# update.mk
+# Top-level bench of the update engine and control path
+# ============================================================================
+
+UPD_TB := dv/model/macl_model_pkg.sv \
+          dv/tb/macl_tb_if.sv \
+          dv/tb/macl_tb_pkg.sv \
+          dv/tb/update/macl_upd_backdoor.sv \
+          dv/tb/update/macl_upd_pkg.sv \
+          dv/tb/update/tb_update.sv
+UPD_C  := dv/model/macl_model.c \
+          dv/tb/update/macl_regs_dpi.c
+
+BENCHES   += upd
+upd_TOP   := tb_update
+upd_SRCS  := -f rtl/macl.f $(UPD_TB) $(abspath $(UPD_C)) \
+             -CFLAGS -I$(abspath sw) -CFLAGS -I$(abspath dv/model)
+upd_FLAGS :=
+upd_DEPS  := $(UPD_TB) $(UPD_C) dv/model/macl_model.h sw/macl_regs.h
+
+UPD_TESTS := regmap:1 saturate:2 burst4:3 read_v6_write:4 mixed_catchall:5 \
+             random_gaps:6 random_gaps:16 commit_shadow:7 read_twice:8 \
+             bank_switch:9 errors:10 readback_fields:11 delete_action:12 \
+             read_mode_write:13 read_supersede:14 reset_mid:15 irq:17 \
+             reset_ready:18
+
+TESTS += $(addprefix upd:,$(UPD_TESTS))

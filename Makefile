@@ -54,7 +54,7 @@ lint:
 	$(SLANG) -q --top macl_top -f $(RTL_F)
 	$(VERILATOR) --lint-only -Wall $(WAIVERS) +incdir+rtl/include -f $(MODELS_F) --top-module fakeregfile_64x64
 	$(VERILATOR) --lint-only -Wall $(WAIVERS) +incdir+rtl/include -f $(MODELS_F) --top-module fakeram7_2048x39
-	$(SLANG) -q -f $(MODELS_F)
+	$(SLANG) -q -I rtl/include -f $(MODELS_F)
 
 # ----------------------------------------------------------------------------
 # Elaboration in Yosys: shipped and formal-size builds

@@ -103,8 +103,32 @@ are known.
 
 ## Known issues
 
-Each line names a failing test or a missing feature and its reason. Tests
-listed in `dv/known_failures.txt` run in CI and are reported as known
-failures.
+Each line names a missing check or feature, or a weakness, and its reason.
+Tests listed in `dv/known_failures.txt` would run in CI and be reported as
+known failures; the list is empty.
 
-- None yet.
+- The 19 mutant rows of units tested only at the top level (front end, range
+  checkers, stride tables, resolver, control registers) are drawn and
+  committed but have not been run. Each needs its own full-size top-level
+  build of 15 to 25 minutes, so they run only in `make mutants`, outside CI.
+- Mutant m30 (reset value of the readback tap bit) is waived: the tap bit is
+  read only together with tap valid. Mutants m26 and m27 were proved
+  equivalent with eqy.
+- The gate-level test of review finding 8 (a rule rewritten with a new action
+  and then deleted, on the synthesized netlist with the macro models) is not
+  built. The macro models are checked at RTL by the `common` bench only.
+- `make formal` (SymbiYosys proof of ordering and update atomicity on the
+  two-bank, three-stride, eight-rule build), `make coverage` and `make pnr`
+  are not built. The formal-size build elaborates in `make elab`, and the
+  update engine bench runs at that size with an atomicity check.
+- Timing is checked before placement only, at the slow corner. Hold, the fast
+  corner and wire delay are not checked.
+- CI takes well over its ten-minute aim. The two full-size top-level benches
+  each need 15 to 25 minutes of C++ compilation, because Verilator inlines the
+  test tasks into one large coroutine.
+- The testbenches write the RAM arrays through the simulation backdoor, which
+  slang reports as a second driver, so they are built with Verilator only.
+- The default action is changed only with no key in flight, so its visibility
+  window under traffic (interface specification, Section 9.5) is not tested.
+- Throughput under a saturating update load is exactly 15 keys per 16 cycles,
+  the target, with no margin.

@@ -6,7 +6,7 @@
 UPD_TB := dv/model/macl_model_pkg.sv \
           dv/tb/macl_tb_if.sv \
           dv/tb/macl_tb_pkg.sv \
-          dv/tb/update/macl_upd_backdoor.sv \
+          dv/tb/macl_tb_backdoor.sv \
           dv/tb/update/macl_upd_pkg.sv \
           dv/tb/update/tb_update.sv
 UPD_C  := dv/model/macl_model.c \

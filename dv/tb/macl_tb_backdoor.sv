@@ -3,8 +3,9 @@
 // Simulation preload of stride tables and actions
 // ============================================================================
 
-// The testbench must name its macl_top instance dut, which the references
-// below reach by upward name resolution.
+// The word and rule counts are held in variables, so Verilator keeps the
+// copies as loops instead of unrolling 168 x 17 wide assignments.
+// The testbench must name its macl_top instance dut.
 module macl_tb_backdoor
   import macl_pkg::*;
   import macl_tb_pkg::*;
@@ -16,31 +17,36 @@ module macl_tb_backdoor
 );
 
   localparam int unsigned NumTables = V6Strides + MODULES_PER_BANK;
-  localparam int unsigned NumRules = NUM_BANKS * MODULES_PER_BANK * RulesPerModule;
+  localparam int unsigned BankRules = MODULES_PER_BANK * RulesPerModule;
+  localparam int unsigned NumRules = NUM_BANKS * BankRules;
 
-  logic [RulesPerModule-1:0] image_q    [NUM_BANKS] [NumTables][TABLE_WORDS];
-  logic [     NUM_BANKS-1:0] bank_sel;
-  logic [      ACTION_W-1:0] actions    [ NumRules];
-  event                      tables_go;
-  event                      actions_go;
+  macl_rule_compiler                 source;
+  logic              [NUM_BANKS-1:0] bank_sel;
+  logic              [ ACTION_W-1:0] actions    [NumRules];
+  int unsigned                       words;
+  int unsigned                       rules;
+  event                              tables_go;
+  event                              actions_go;
 
   // --------------------------------------------------------------------------
   // Table copies
   // --------------------------------------------------------------------------
-  // One array assignment per table keeps the generated simulator small.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     for (genvar t = 0; t < NumTables; t++) begin : g_table
       always @(tables_go) begin
-        if (bank_sel[b]) dut.g_bank[b].u_stride_bank.g_table[t].u_ram.mem_q = image_q[b][t];
+        if (bank_sel[b]) begin
+          for (int unsigned w = 0; w < words; w++) begin
+            dut.g_bank[b].u_stride_bank.g_table[t].u_ram.mem_q[w] =
+                source.img[b][t][w][RulesPerModule-1:0];
+          end
+        end
       end
     end
   end
 
   always @(actions_go) begin
-    for (int i = 0; i < NumRules; i++) begin
-      if (bank_sel[i/(MODULES_PER_BANK*RulesPerModule)]) begin
-        dut.u_resolver.u_action_ram.mem_q[i] = actions[i];
-      end
+    for (int unsigned i = 0; i < rules; i++) begin
+      if (bank_sel[i/BankRules]) dut.u_resolver.u_action_ram.mem_q[i] = actions[i];
     end
   end
 
@@ -48,14 +54,9 @@ module macl_tb_backdoor
   // Tasks
   // --------------------------------------------------------------------------
   task automatic load_tables(macl_rule_compiler image, logic [NUM_BANKS-1:0] banks);
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (!banks[b]) continue;
-      for (int t = 0; t < NumTables; t++) begin
-        for (int w = 0; w < TABLE_WORDS; w++)
-        image_q[b][t][w] = image.img[b][t][w][RulesPerModule-1:0];
-      end
-    end
+    source   = image;
     bank_sel = banks;
+    words    = TABLE_WORDS;
     ->tables_go;
     @(posedge clk_i);
   endtask
@@ -63,6 +64,7 @@ module macl_tb_backdoor
   task automatic load_actions(logic [ACTION_W-1:0] values[NumRules], logic [NUM_BANKS-1:0] banks);
     actions  = values;
     bank_sel = banks;
+    rules    = NumRules;
     ->actions_go;
     @(posedge clk_i);
   endtask

@@ -82,7 +82,7 @@ module tb_update;
       .irq_o          (tb_if.irq_o)
   );
 
-  macl_upd_backdoor #(.RulesPerModule(RulesPerModule)) u_backdoor (.clk_i(clk_i));
+  macl_tb_backdoor #(.RulesPerModule(RulesPerModule)) u_backdoor (.clk_i(clk_i));
 
   // --------------------------------------------------------------------------
   // Slave-side AXI rules
@@ -811,27 +811,27 @@ module tb_update;
     int           index            [4];
     longint       drops            [$];
     longint       sensitive_before;
+    int           rows             [8];
 
+    rows = '{0, 1, 2, 3, 4, 5, 6, 7};
     setup_full(MODE_IPV4, MODE_IPV6);
     traffic(100, 50);
     focus_percent = 70;
     cycles(100);
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      // the first rows of the bank, which no other rule of the bank shadows
       focus.clear();
+      rows.shuffle();
       for (int i = 0; i < 4; i++) begin
-        bit again;
-
-        do begin
-          index[i] = random_index(bank, i < 2);
-          again = 0;
-          for (int j = 0; j < i; j++) if (index[j] == index[i]) again = 1;
-        end while (again);
+        index[i] = bank * int'(BankRules) + rows[i];
         focus.add_index(index[i]);
       end
       sensitive_before = usb.watch_sensitive;
       // the four rules share most staging words, so the doorbells follow each
       // other within a few accesses
       r = env.rgen.gen_rule(env.rs.type_of(index[0]));
+      r.sport_use_checker = 0;
+      r.dport_use_checker = 0;
       regs.stage_rule(r);
       cycles(20);
       for (int i = 0; i < 4; i++) begin

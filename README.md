@@ -96,6 +96,26 @@ shipped build (4,096 IPv4 rules, full tables).
 | Standard cells and macros | none | 219,439 cells, 2,688 fakeregfile_64x64, 2 fakeram7_2048x39 | make synth |
 | Cell and macro area | none | 30,109 um2 of cells, 635,981 um2 of macros | make synth |
 
+The worst setup path of each stage at WC is given below. These figures come
+from the `make synth` run made before the stride-bank write registers were
+split per table and per slice, a change that touched only the T0 write path;
+the run after it has the overall worst slack given above and no failing
+endpoint.
+
+| Stage boundary | Worst path | Slack (ps) | Logic levels |
+|----------------|------------|-----------:|-------------:|
+| queue head to key_ready_o | update engine to key port | +695 | 11 |
+| K1 to K2 | checker compares | +1,328 | 10 |
+| K2 to K3 | override pattern compare | +1,118 | 13 |
+| T0 to T1 | write registers to macros (before the fix) | -11,010 | 0 |
+| T1 to R1 | AND of tables | +1,390 | 4 |
+| R1 to R2 | readback tap | +1,073 | 14 |
+| R2 to P1 | encoder, first two levels | +1,302 | 10 |
+| P1 to P4 | encoder | +1,500 or more | 5 |
+| P4 to G | global resolver | +1,222 | 13 |
+| G to A1 | action memory address | +1,481 | 4 |
+| A1 to A2 | override action select | +1,266 | 10 |
+
 Timing is before placement, without wires, and covers data pins of flops and
 macros and every output. The T1 to R1 AND gathers bits from tables spread over
 the macro area of a bank, so the +1,390 ps of that stage will shrink once wires

@@ -86,6 +86,21 @@ def draw(count, seed):
         table.writelines(out)
 
 
+def file_list(base, listing):
+    """Expand a nested file list into absolute paths below base."""
+    files = []
+    for entry in open(os.path.join(base, listing)).read().split():
+        if entry == "-f":
+            continue
+        if entry.endswith(".f"):
+            files += file_list(base, entry)
+        elif entry.startswith("+incdir+"):
+            files.append("+incdir+" + os.path.join(base, entry[len("+incdir+"):]))
+        else:
+            files.append(os.path.join(base, entry))
+    return files
+
+
 def run(build, only):
     killed, survived = 0, 0
     for row in open(TABLE).read().splitlines()[1:]:
@@ -95,7 +110,7 @@ def run(build, only):
         copy = os.path.join(build, ident)
         shutil.rmtree(copy, ignore_errors=True)
         os.makedirs(copy)
-        for item in ("rtl", "dv", "Makefile"):
+        for item in ("rtl", "dv", "sw", "Makefile"):
             (shutil.copytree if os.path.isdir(item) else shutil.copy)(item, os.path.join(copy, item))
         lines = open(path).read().split("\n")
         if lines[int(number) - 1] != old:
@@ -108,6 +123,10 @@ def run(build, only):
             config = open(proof).read().replace("@ROOT@", os.getcwd())
             config = config.replace("@GOLD@", os.path.abspath(path))
             config = config.replace("@GATE@", os.path.abspath(os.path.join(copy, path)))
+            for tag, base in (("@GOLD_F@", os.getcwd()), ("@GATE_F@", os.path.abspath(copy))):
+                listing = os.path.join(copy, tag.strip("@").lower() + ".f")
+                open(listing, "w").write("\n".join(file_list(base, "rtl/macl.f")) + "\n")
+                config = config.replace(tag, os.path.abspath(listing))
             open(os.path.join(copy, "proof.eqy"), "w").write(config)
             proved = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=copy, capture_output=True).returncode == 0
             print(f"{'EQUIVALENT' if proved else 'SURVIVED'} {ident} {path}:{number} eqy", flush=True)

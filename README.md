@@ -143,9 +143,9 @@ known failures; the list is empty.
   update engine bench runs at that size with an atomicity check.
 - Timing is checked before placement only, at the slow corner. Hold, the fast
   corner and wire delay are not checked.
-- CI takes well over its ten-minute aim. The two full-size top-level benches
-  each need 15 to 25 minutes of C++ compilation, because Verilator inlines the
-  test tasks into one large coroutine.
+- CI takes about 30 minutes here (8 cores), over its ten-minute aim: the two
+  full-size top-level benches take several minutes each to compile, and the
+  mutant rows in CI build their benches again.
 - The testbenches write the RAM arrays through the simulation backdoor, which
   slang reports as a second driver, so they are built with Verilator only.
 - The default action is changed only with no key in flight, so its visibility

@@ -127,13 +127,19 @@ Each line names a missing check or feature, or a weakness, and its reason.
 Tests listed in `dv/known_failures.txt` would run in CI and be reported as
 known failures; the list is empty.
 
-- The 19 mutant rows of units tested only at the top level (front end, range
-  checkers, stride tables, resolver, control registers) are drawn and
-  committed but have not been run. Each needs its own full-size top-level
-  build of 15 to 25 minutes, so they run only in `make mutants`, outside CI.
+- Mutant rows of the units tested only at the top level (front end, range
+  checkers, stride tables, resolver, control registers) need a full-size
+  top-level build each, so they run only in `make mutants`, outside CI. Of
+  them, m1, m2, m3, m4, m20 and m22 were run and killed. m10 (extra table reads
+  of a bank the key does not search) survived its test, and its eqy proof on
+  the formal-size top level did not finish. m24 and m25 (reset values of hit
+  flags read only with the lookup's valid bit) survived their test, and their
+  eqy proofs on the resolver did not finish. m5, m9, m11, m15, m18, m28, m32,
+  m33 and m34 have not been run.
 - Mutant m30 (reset value of the readback tap bit) is waived: the tap bit is
   read only together with tap valid. Mutants m26 and m27 were proved
-  equivalent with eqy.
+  equivalent with eqy. The other rows of the reduction, update engine and
+  wrapper units run in CI and are killed.
 - The gate-level test of review finding 8 (a rule rewritten with a new action
   and then deleted, on the synthesized netlist with the macro models) is not
   built. The macro models are checked at RTL by the `common` bench only.

@@ -134,7 +134,8 @@ known failures; the list is empty.
   of a bank the key does not search) survived its test, and its eqy proof on
   the formal-size top level did not finish. m24 and m25 (reset values of hit
   flags read only with the lookup's valid bit) survived their test, and their
-  eqy proofs on the resolver did not finish. m5, m9, m11, m15, m18, m28, m32,
+  eqy runs on the resolver failed on the mutated register itself, which eqy
+  matches by name, so they stand as survivors with no proof yet. m5, m9, m11, m15, m18, m28, m32,
   m33 and m34 have not been run.
 - Mutant m30 (reset value of the readback tap bit) is waived: the tap bit is
   read only together with tap valid. Mutants m26 and m27 were proved

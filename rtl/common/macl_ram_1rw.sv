@@ -44,15 +44,19 @@ module macl_ram_1rw #(
     localparam int unsigned MacroWords = 2048;
     localparam int unsigned MacroBits = 39;
     localparam int unsigned MacroAddrW = $clog2(MacroWords);
-    localparam int unsigned NumMacros = Depth / MacroWords;
+    localparam int unsigned NumMacros = (Depth + MacroWords - 1) / MacroWords;
     localparam int unsigned SelW = (NumMacros > 1) ? $clog2(NumMacros) : 1;
 
-    `MACL_ASSERT_STATIC(DepthFitsMacros_A, Depth % MacroWords == 0)
+    `MACL_ASSERT_STATIC(DepthFitsMacros_A, (Depth % MacroWords == 0) || (NumMacros == 1))
     `MACL_ASSERT_STATIC(WidthFitsMacro_A, Width <= MacroBits)
 
     logic [NumMacros-1:0][MacroBits-1:0] rdata_macro;
     logic [SelW-1:0] sel;
     logic [SelW-1:0] sel_q;
+    logic [MacroAddrW-1:0] macro_addr;
+
+    // A memory shallower than one macro leaves the upper macro words unused
+    assign macro_addr = MacroAddrW'(addr_i);
 
     if (NumMacros > 1) begin : g_sel
       assign sel = addr_i[AddrW-1:MacroAddrW];
@@ -73,7 +77,7 @@ module macl_ram_1rw #(
           .clk    (clk_i),
           .ce_in  (en_i && (sel == SelW'(m))),
           .we_in  (we_i),
-          .addr_in(addr_i[MacroAddrW-1:0]),
+          .addr_in(macro_addr),
           .wd_in  (MacroBits'(wdata_i)),
           .rd_out (rdata_macro[m])
       );

@@ -27,8 +27,10 @@ all: lint test elab
 # ----------------------------------------------------------------------------
 # Each dv fragment appends a bench name to BENCHES, sets <bench>_TOP,
 # <bench>_SRCS, <bench>_FLAGS and appends bench:test:seed triples to TESTS.
-BENCHES :=
-TESTS   :=
+# BIND_SRCS collects checker modules bound into every top-level bench.
+BENCHES   :=
+TESTS     :=
+BIND_SRCS :=
 include $(sort $(wildcard dv/*.mk dv/*/*.mk))
 
 define BENCH_RULES

@@ -14,8 +14,8 @@ UPD_C  := dv/model/macl_model.c \
 
 BENCHES   += upd
 upd_TOP   := tb_update
-upd_SRCS  := -f rtl/macl.f $(UPD_TB) $(abspath $(UPD_C)) \
-             -CFLAGS -I$(abspath sw) -CFLAGS -I$(abspath dv/model)
+upd_SRCS   = -f rtl/macl.f $(UPD_TB) $(abspath $(UPD_C)) \
+             -CFLAGS -I$(abspath sw) -CFLAGS -I$(abspath dv/model) $(BIND_SRCS)
 upd_FLAGS :=
 upd_DEPS  := $(UPD_TB) $(UPD_C) dv/model/macl_model.h sw/macl_regs.h
 

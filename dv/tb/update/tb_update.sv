@@ -5,14 +5,17 @@
 
 `timescale 1ns / 1ps
 
-module tb_update;
+module tb_update #(
+    parameter int unsigned RulesPerModule = macl_pkg::RULES_PER_MODULE,
+    parameter int unsigned V4Strides      = macl_pkg::V4_STRIDES,
+    parameter int unsigned V6Strides      = macl_pkg::V6_STRIDES
+);
 
   import macl_pkg::*;
   import macl_model_pkg::*;
   import macl_tb_pkg::*;
   import macl_upd_pkg::*;
 
-  localparam int unsigned RulesPerModule = RULES_PER_MODULE;
   localparam int unsigned BankRules = MODULES_PER_BANK * RulesPerModule;
   localparam int unsigned NumRules = NUM_BANKS * BankRules;
   localparam int WriteTarget = 300;
@@ -43,7 +46,11 @@ module tb_update;
   // --------------------------------------------------------------------------
   // Design
   // --------------------------------------------------------------------------
-  macl_top dut (
+  macl_top #(
+      .RulesPerModule(RulesPerModule),
+      .V4Strides     (V4Strides),
+      .V6Strides     (V6Strides)
+  ) dut (
       .clk_i          (clk_i),
       .rst_ni         (tb_if.rst_ni),
       .key_valid_i    (tb_if.key_valid_i),

@@ -1,0 +1,18 @@
+[options]
+mode prove
+depth 18
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D MACL_NO_ASSERT -f rtl/macl.f macl_progress_fv.sv --top macl_progress_fv -G RulesPerModule=2 -G V4Strides=3 -G V6Strides=6 -G BubbleSpacing=4 -G QueueDepth=4 -G CheckEngine=0
+prep -top macl_progress_fv
+flatten
+# The slot request, initialization and intake enable are left free, so the
+# intake bounds hold whatever the engine and registers do.
+cutpoint w:u_dut.slot_req w:u_dut.init_done w:u_dut.csr_intake_en
+
+[files]
+rtl rtl
+dv/formal/macl_progress_fv.sv

@@ -8,7 +8,12 @@ BIND_SRCS += dv/formal/macl_order_sva.sv
 SBY            ?= sby
 FORMAL_OUT      = $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900
-FORMAL_SBY     := $(sort $(shell find dv/formal -name '*.sby'))
+# A work directory that sby leaves next to its file holds a copy named
+# config.sby, which must not run as a second proof.
+FORMAL_SBY     := $(sort $(shell find dv/formal -name '*.sby' ! -name config.sby))
+
+# Folders that must hold at least one proof each
+FORMAL_DIRS    := dv/formal dv/formal/atomicity
 
 # ----------------------------------------------------------------------------
 # Every proof under dv/formal, one PASS or FAIL line each
@@ -19,7 +24,9 @@ FORMAL_SBY     := $(sort $(shell find dv/formal -name '*.sby'))
 formal:
 	@rm -rf $(FORMAL_OUT)
 	@mkdir -p $(FORMAL_OUT)
-	@if [ -z "$(FORMAL_SBY)" ]; then echo "FAIL formal (no .sby file found)"; exit 1; fi
+	@for dir in $(FORMAL_DIRS); do \
+	  ls $$dir/*.sby > /dev/null 2>&1 || echo "FAIL $$dir (no .sby file)"; \
+	done | tee $(FORMAL_OUT)/summary.txt
 	@printf '%s\n' $(FORMAL_SBY) | xargs -P $(JOBS) -I{} sh -c ' \
 	  name=$$(echo {} | sed "s|^dv/formal/||; s|\.sby$$||; s|/|_|g"); \
 	  start=$$(date +%s); \
@@ -28,8 +35,8 @@ formal:
 	  rc=$$?; secs=$$(( $$(date +%s) - start )); \
 	  if [ $$rc -eq 0 ]; then echo "PASS $$name ($$secs s)"; \
 	  else echo "FAIL $$name (rc $$rc, $$secs s, see $(FORMAL_OUT)/$$name.log)"; fi' \
-	  | tee $(FORMAL_OUT)/summary.txt
+	  | tee -a $(FORMAL_OUT)/summary.txt
 	@passed=$$(grep -c '^PASS' $(FORMAL_OUT)/summary.txt); \
-	  total=$(words $(FORMAL_SBY)); \
-	  echo "$$passed of $$total proofs passed"; \
-	  [ $$passed -eq $$total ]
+	  failed=$$(grep -c '^FAIL' $(FORMAL_OUT)/summary.txt); \
+	  echo "$$passed passed, $$failed failed"; \
+	  [ $$failed -eq 0 ] && [ $$passed -eq $(words $(FORMAL_SBY)) ]

@@ -30,9 +30,11 @@ module macl_order_sva
     input logic             res_inner_i,
 
     // Result buffer
-    input logic         push_i,
-    input macl_result_t push_data_i,
-    input logic         full_i,
+    input logic                   push_i,
+    input logic       [TAG_W-1:0] push_tag_i,
+    input macl_mode_e             push_type_i,
+    input logic                   push_inner_i,
+    input logic                   full_i,
 
     // Intake and slots
     input logic intake_en_i,
@@ -124,12 +126,20 @@ module macl_order_sva
   assign oldest     = expect_q[rd_ptr_q];
   assign oldest_age = now_q - oldest.stamp;
 
-  // Buffer written 15 edges after the handshake, offered from the 16th
-  `MACL_ASSERT(PushAfterAccept_A, accept |-> ##(Pipe) push_i && push_data_i.tag == $past(key_tag_i,
-                                                                                         Pipe)
-                                  && push_data_i.ktype == macl_mode_e'($past(key_type_i, Pipe)
-                                  ) && push_data_i.inner == $past(key_inner_i, Pipe))
+  // Buffer written 15 edges after the handshake, offered from the 16th. The
+  // property itself spans the 15 cycles, so the long history is intended.
+  /* verilator lint_off TICKCOUNT */
+  // verilog_format: off
+  property push_after_accept_p;
+    accept |-> ##(Pipe) push_i && push_tag_i == $past(key_tag_i, Pipe)
+        && push_type_i == macl_mode_e'($past(key_type_i, Pipe))
+        && push_inner_i == $past(key_inner_i, Pipe);
+  endproperty
+  // verilog_format: on
+
+  `MACL_ASSERT(PushAfterAccept_A, push_after_accept_p)
   `MACL_ASSERT(PushHasKey_A, push_i |-> $past(accept, Pipe))
+  /* verilator lint_on TICKCOUNT */
   `MACL_ASSERT(PushNotFull_A, push_i |-> !full_i)
   `MACL_ASSERT(ReadyWithinCredits_A, key_ready_i |-> owed_q < CountW'(Depth))
 
@@ -233,7 +243,9 @@ bind macl_top macl_order_sva #(
     .res_type_i  (res_type_o),
     .res_inner_i (res_inner_o),
     .push_i      (u_resolver.u_result_fifo.push_i),
-    .push_data_i (u_resolver.u_result_fifo.data_i),
+    .push_tag_i  (u_resolver.result_a2.tag),
+    .push_type_i (u_resolver.result_a2.ktype),
+    .push_inner_i(u_resolver.result_a2.inner),
     .full_i      (u_resolver.u_result_fifo.full_o),
     .intake_en_i (csr_intake_en),
     .init_done_i (init_done),

@@ -55,7 +55,7 @@
 //                          new(vif, seed, rules_per_module), start()
 //
 // Free functions: rule_to_staging(rule), doorbell_word(op, index, bank,
-// mode), prefix_mask(width, length).
+// mode), prefix_mask(width, length), search_prefixes(tl, item, got, lo, hi).
 //
 // Every component samples the interface right after a rising edge, which
 // gives the values that edge used, and drives with nonblocking assignments.
@@ -351,6 +351,55 @@ package macl_tb_pkg;
       end
     endfunction
   endclass
+
+  // ==========================================================================
+  // Admissible-prefix search
+  // ==========================================================================
+  typedef struct {
+    bit          echo_ok;
+    int          found;
+    int          missing;
+    int          exp_hit;
+    int          exp_index;
+    int unsigned exp_action;
+  } macl_prefix_search_t;
+
+  // Checks the echoed tag, type and flag, then finds the first prefix in
+  // lo..hi whose model state gives the result's hit, index and action
+  // (found, or -1). The search stops at a prefix no longer held (missing, or
+  // -1). Without a match, the expected fields are those of prefix lo.
+  function automatic macl_prefix_search_t search_prefixes(macl_timeline tl, macl_key_item_t item,
+                                                          macl_result_t got, int lo, int hi);
+    macl_prefix_search_t s;
+    int                  hit;
+    int                  index;
+    int unsigned         action;
+
+    s.echo_ok = got.tag === item.tag && got.ktype === item.ktype && got.inner === item.inner;
+    s.found = -1;
+    s.missing = -1;
+    s.exp_hit = 0;
+    s.exp_index = 0;
+    s.exp_action = 0;
+
+    for (int k = lo; k <= hi; k++) begin
+      if (tl.at(k) == null) begin
+        s.missing = k;
+        break;
+      end
+      hit = macl_model_lookup(tl.at(k), item.data, int'(item.ktype), index, action);
+      if (got.hit === 1'(hit) && got.index === RULE_IDX_W'(index) && got.action === action) begin
+        s.found = k;
+        break;
+      end
+    end
+
+    if (s.found < 0 && tl.at(lo) != null) begin
+      s.exp_hit =
+          macl_model_lookup(tl.at(lo), item.data, int'(item.ktype), s.exp_index, s.exp_action);
+    end
+    return s;
+  endfunction
 
   // ==========================================================================
   // macl_ruleset
@@ -1000,14 +1049,11 @@ package macl_tb_pkg;
     endfunction
 
     function void result(macl_result_t got, longint unsigned at_edge, longint last_ready_low);
-      macl_pending_t p;
-      longint        latency;
-      int            lo;
-      int            hi;
-      int            found;
-      int            exp_index;
-      int unsigned   exp_action;
-      int            exp_hit;
+      macl_pending_t       p;
+      macl_prefix_search_t search;
+      longint              latency;
+      int                  lo;
+      int                  hi;
 
       if (pending.size() == 0) begin
         error($sformatf(
@@ -1019,8 +1065,11 @@ package macl_tb_pkg;
       checked++;
       if (got.hit) hits++;
 
-      // tag, type, inner
-      if (got.tag !== p.item.tag || got.ktype !== p.item.ktype || got.inner !== p.item.inner) begin
+      // hit, index, action against the admissible prefixes
+      lo     = (tl.min_seen(p.at_edge) > lower_k) ? tl.min_seen(p.at_edge) : lower_k;
+      hi     = tl.max_seen(p.at_edge);
+      search = search_prefixes(tl, p.item, got, lo, hi);
+      if (!search.echo_ok) begin
         error($sformatf(
               "result %0d: tag/type/inner %0d/%0d/%0d, expected %0d/%0d/%0d",
               checked,
@@ -1032,23 +1081,8 @@ package macl_tb_pkg;
               p.item.inner
               ));
       end
-
-      // hit, index, action against the admissible prefixes
-      lo    = (tl.min_seen(p.at_edge) > lower_k) ? tl.min_seen(p.at_edge) : lower_k;
-      hi    = tl.max_seen(p.at_edge);
-      found = -1;
-      for (int k = lo; k <= hi; k++) begin
-        exp_hit =
-            macl_model_lookup(tl.at(k), p.item.data, int'(p.item.ktype), exp_index, exp_action);
-        if (got.hit === 1'(exp_hit) && got.index === RULE_IDX_W'(exp_index) &&
-            got.action === exp_action) begin
-          found = k;
-          break;
-        end
-      end
-      if (found < 0) begin
-        exp_hit =
-            macl_model_lookup(tl.at(lo), p.item.data, int'(p.item.ktype), exp_index, exp_action);
+      if (search.missing >= 0) error($sformatf("prefix %0d no longer held", search.missing));
+      if (search.found < 0) begin
         error($sformatf(
               "%s accepted edge %0d: got hit %0d index %0d action %h, expected hit %0d index %0d action %h (prefixes %0d..%0d)",
               key_text(
@@ -1058,14 +1092,14 @@ package macl_tb_pkg;
               got.hit,
               got.index,
               got.action,
-              exp_hit,
-              exp_index,
-              exp_action,
+              search.exp_hit,
+              search.exp_index,
+              search.exp_action,
               lo,
               hi
               ));
       end else begin
-        lower_k = found;
+        lower_k = search.found;
       end
 
       // directed expectation, independent of the model

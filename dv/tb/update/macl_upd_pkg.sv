@@ -1062,20 +1062,24 @@ package macl_upd_pkg;
     endfunction
 
     function void check(macl_pending_t p, macl_upd_held_t h, longint now);
-      int           lo;
-      int           hi;
-      int           lo_spec;
-      int           found;
-      int           exp_hit;
-      int           exp_index;
-      int unsigned  exp_action;
-      longint       latency;
-      macl_result_t got;
+      int                  lo;
+      int                  hi;
+      int                  lo_spec;
+      longint              latency;
+      macl_result_t        got;
+      macl_prefix_search_t search;
 
       got = h.got;
       checked++;
       if (got.hit) hits++;
-      if (got.tag !== p.item.tag || got.ktype !== p.item.ktype || got.inner !== p.item.inner) begin
+
+      lo_spec = tl.min_seen(p.at_edge);
+      lo      = lo_spec;
+      if (target_seen(p.at_edge) > lo) lo = target_seen(p.at_edge);
+      if (lower_k > lo) lo = lower_k;
+      hi     = tl.max_seen(p.at_edge);
+      search = search_prefixes(tl, p.item, got, lo, hi);
+      if (!search.echo_ok) begin
         error($sformatf(
               "result %0d: tag/type/inner %0d/%0d/%0d, expected %0d/%0d/%0d",
               checked,
@@ -1087,31 +1091,8 @@ package macl_upd_pkg;
               p.item.inner
               ));
       end
-
-      lo_spec = tl.min_seen(p.at_edge);
-      lo      = lo_spec;
-      if (target_seen(p.at_edge) > lo) lo = target_seen(p.at_edge);
-      if (lower_k > lo) lo = lower_k;
-      hi = tl.max_seen(p.at_edge);
-      found = -1;
-      for (int k = lo; k <= hi; k++) begin
-        if (tl.at(k) == null) begin
-          error($sformatf("prefix %0d no longer held", k));
-          break;
-        end
-        exp_hit =
-            macl_model_lookup(tl.at(k), p.item.data, int'(p.item.ktype), exp_index, exp_action);
-        if (got.hit === 1'(exp_hit) && got.index === RULE_IDX_W'(exp_index) &&
-            got.action === exp_action) begin
-          found = k;
-          break;
-        end
-      end
-      if (found < 0) begin
-        if (tl.at(lo) != null) begin
-          exp_hit =
-              macl_model_lookup(tl.at(lo), p.item.data, int'(p.item.ktype), exp_index, exp_action);
-        end
+      if (search.missing >= 0) error($sformatf("prefix %0d no longer held", search.missing));
+      if (search.found < 0) begin
         error($sformatf(
               "tag %0d %s accepted at edge %0d: got hit %0d index %0d action %h, expected hit %0d index %0d action %h (prefixes %0d..%0d, earlier keys saw %0d)",
               p.item.tag,
@@ -1120,16 +1101,17 @@ package macl_upd_pkg;
               got.hit,
               got.index,
               got.action,
-              exp_hit,
-              exp_index,
-              exp_action,
+              search.exp_hit,
+              search.exp_index,
+              search.exp_action,
               lo,
               hi,
               lower_k
               ));
       end else begin
-        lower_k = found;
-        if (found > lo_spec && found > tl.base && tl.cmd_b[found-tl.base-1] > p.at_edge) begin
+        lower_k = search.found;
+        if (search.found > lo_spec && search.found > tl.base &&
+            tl.cmd_b[search.found-tl.base-1] > p.at_edge) begin
           early_seen++;
         end
       end

@@ -261,6 +261,12 @@ module tb_top #(
 
   // /0, /32 and /128 prefixes in an IPv4 bank and an IPv6 bank
   task automatic test_prefix();
+    localparam int V4Any = BankRules - 1;
+    localparam int V6Src = BankRules + 2;
+    localparam int V6Dst = BankRules + 4;
+    localparam int V6Near = BankRules + 6;
+    localparam int V6Any = BankRules + RulesPerModule - 1;
+
     logic           [ADDR_W-1:0] host4;
     logic           [ADDR_W-1:0] host6_src;
     logic           [ADDR_W-1:0] host6_dst;
@@ -275,7 +281,7 @@ module tb_top #(
     host6_src   = rng.bits128();
     host6_dst   = rng.bits128();
 
-    // IPv4: host /32 at 3, neighbour /31 at 7, everything /0 at 1000
+    // IPv4: host /32 at 3, neighbour /31 at 7, everything /0 last in bank 0
     r           = env.rgen.match_all();
     r.src_value = host4;
     r.src_mask  = {rng.bits128() >> 32, 32'hFFFF_FFFF};
@@ -284,20 +290,19 @@ module tb_top #(
     r.src_value = host4 ^ 128'h1;
     r.src_mask = {96'h0, 32'hFFFF_FFFE};
     env.rs.add(7, r);
-    env.rs.add(1000, env.rgen.match_all());
+    env.rs.add(V4Any, env.rgen.match_all());
 
-    // IPv6: source host at 2050, destination host at 2052, /127 at 2054,
-    // everything /0 at 3071
+    // IPv6: source host, destination host, source /127, everything /0 last
     r = env.rgen.match_all();
     r.src_value = host6_src;
     r.src_mask = '1;
-    env.rs.add(2050, r);
-    env.rs.add(2052, host_rule(host6_dst, MODE_IPV6));
+    env.rs.add(V6Src, r);
+    env.rs.add(V6Dst, host_rule(host6_dst, MODE_IPV6));
     r = env.rgen.match_all();
     r.src_value = host6_src;
     r.src_mask = prefix_mask(ADDR_W, 127);
-    env.rs.add(2054, r);
-    env.rs.add(3071, env.rgen.match_all());
+    env.rs.add(V6Near, r);
+    env.rs.add(V6Any, env.rgen.match_all());
     frontdoor_load(0, NumRules - 1);
 
     for (int i = 0; i < 40; i++) begin
@@ -313,31 +318,31 @@ module tb_top #(
       bit_index = 1 + rng.below(31);
       key.src[bit_index] = ~key.src[bit_index];
       item.data = key;
-      env.drv.push(directed(item, 1, 1000));
+      env.drv.push(directed(item, 1, V4Any));
 
       // IPv6 hosts and single-bit misses over the whole address
       item = env.kgen.random_key(MODE_IPV6);
       key = item.data;
       key.src = host6_src;
       item.data = key;
-      env.drv.push(directed(item, 1, 2050));
+      env.drv.push(directed(item, 1, V6Src));
       key.src[0] = ~key.src[0];
       item.data  = key;
-      env.drv.push(directed(item, 1, 2054));
+      env.drv.push(directed(item, 1, V6Near));
       a = host6_src;
       bit_index = (i == 0) ? 127 : 1 + rng.below(127);
       a[bit_index] = ~a[bit_index];
       key.src = a;
       item.data = key;
-      env.drv.push(directed(item, 1, 3071));
+      env.drv.push(directed(item, 1, V6Any));
       key.src   = rng.bits128();
       key.dst   = host6_dst;
       item.data = key;
-      env.drv.push(directed(item, 1, 2052));
+      env.drv.push(directed(item, 1, V6Dst));
       bit_index = (i == 1) ? 127 : rng.below(128);
       key.dst[bit_index] = ~key.dst[bit_index];
       item.data = key;
-      env.drv.push(directed(item, 1, 3071));
+      env.drv.push(directed(item, 1, V6Any));
     end
     env.drv.valid_percent = 90;
     env.mon.ready_percent = 80;
@@ -587,9 +592,12 @@ module tb_top #(
   // Rules at the first and last index and at module and bank boundaries
   task automatic test_index_edges();
     logic           [ADDR_W-1:0] dst         [5];
-    int                          idx         [5] = '{0, 1023, 1024, 2047, 2048};
-    int                          expect_index[5] = '{0, 1023, 1023, 2047, 2048};
+    int                          idx         [5];
+    int                          expect_index[5];
     macl_key_item_t              item;
+
+    idx          = '{0, RulesPerModule - 1, RulesPerModule, BankRules - 1, BankRules};
+    expect_index = '{0, RulesPerModule - 1, RulesPerModule - 1, BankRules - 1, BankRules};
 
     foreach (dst[i]) dst[i] = rng.bits128();
     dst[2] = dst[1];
@@ -616,14 +624,14 @@ module tb_top #(
     drain();
   endtask
 
-  // Bank 0 IPv4 with 2,048 rules, bank 1 IPv6 with 1,024, keys interleaved
+  // Bank 0 full in IPv4 mode, bank 1 full in IPv6 mode, keys interleaved
   task automatic test_mixed();
     env.axi.set_bank_mode(1, MODE_IPV6);
     env.axi.wait_idle();
     env.rgen.gen_bounds(env.rs);
     env.axi.load_bounds();
     env.rgen.fill(env.rs, 0, NumRules);
-    check(env.rs.by_type[0].size() == 2048 && env.rs.by_type[1].size() == 1024,
+    check(env.rs.by_type[0].size() == BankRules && env.rs.by_type[1].size() == RulesPerModule,
           "mixed rule counts");
     preload(2'b11);
     env.kgen.v6_percent = 50;

@@ -23,6 +23,7 @@ TESTS += top:mixed:17
 TESTS += top:reset:18
 TESTS += top:reset:19
 TESTS += top:bank_switch:20
+TESTS += top:key_types:30
 
 # Random, full tables, front door
 TESTS += top:random_full:21

@@ -624,6 +624,55 @@ module tb_top #(
     drain();
   endtask
 
+  // Both key types against the four pairs of bank modes
+  task automatic test_key_types();
+    macl_mode_e     modes        [NUM_BANKS];
+    int             catch_all    [NUM_BANKS];
+    int             expect_index;
+    int             index;
+    macl_key_item_t item;
+
+    env.rgen.gen_bounds(env.rs);
+    env.axi.load_bounds();
+    env.kgen.v6_percent = 50;
+    for (int b = 0; b < NUM_BANKS; b++) catch_all[b] = b * BankRules + RulesPerModule - 1;
+
+    for (int pair = 0; pair < 4; pair++) begin
+      modes[0] = macl_mode_e'(pair[0]);
+      modes[1] = macl_mode_e'(pair[1]);
+      for (int b = 0; b < NUM_BANKS; b++) env.axi.set_bank_mode(b, modes[b]);
+      env.axi.set_default_action(rng.next32());
+
+      // catch-all per bank, so a key hits the lowest bank of its own type
+      for (int b = 0; b < NUM_BANKS; b++) env.axi.write_rule(catch_all[b], env.rgen.match_all());
+      env.axi.wait_idle();
+      env.rs.refresh();
+      for (int i = 0; i < 100; i++) begin
+        item = env.kgen.random_key(macl_mode_e'(rng.chance(50)));
+        expect_index = -1;
+        for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+          if (modes[b] == item.ktype) expect_index = catch_all[b];
+        end
+        env.drv.push(directed(item, expect_index >= 0, expect_index));
+      end
+      env.drv.valid_percent = 90;
+      env.mon.ready_percent = 80;
+      drain();
+
+      // random rules ahead of the catch-alls
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int i = 0; i < 10; i++) begin
+          index = b * BankRules + rng.below(RulesPerModule - 1);
+          env.axi.write_rule(index, env.rgen.gen_rule(modes[b]));
+        end
+      end
+      env.axi.wait_idle();
+      env.rs.refresh();
+      run_keys(500, 90, 80);
+      $display("[%s] banks %s/%s checked", test_name, modes[0].name(), modes[1].name());
+    end
+  endtask
+
   // Bank 0 full in IPv4 mode, bank 1 full in IPv6 mode, keys interleaved
   task automatic test_mixed();
     env.axi.set_bank_mode(1, MODE_IPV6);
@@ -757,6 +806,18 @@ module tb_top #(
       accepted_at_start = env.drv.accepted;
       env.mon.hold_low = 1;
       repeat (stall_cycles) @(posedge clk_i);
+      check(tb_if.key_ready_o === 1'b0 && tb_if.res_valid_o === 1'b1, $sformatf(
+            "stall %0d: key_ready %b res_valid %b with every credit taken",
+            n,
+            tb_if.key_ready_o,
+            tb_if.res_valid_o
+            ));
+      check(env.sb.outstanding() == RESULT_DEPTH, $sformatf(
+            "stall %0d: %0d keys in flight, %0d credits expected",
+            n,
+            env.sb.outstanding(),
+            RESULT_DEPTH
+            ));
       during_stall = env.drv.accepted - accepted_at_start;
       if (during_stall > max_during_stall) max_during_stall = during_stall;
       env.mon.hold_low = 0;
@@ -799,14 +860,26 @@ module tb_top #(
       check(env.sb.outstanding() > 0, "no key in flight at reset");
 
       // reset with keys in flight and keys still offered
+      env.drv.valid_percent = 100;
       apply_reset(2 + rng.below(8));
       release_edge = longint'(tb_if.cycle);
+      fork
+        begin
+          @(posedge clk_i);
+          check(tb_if.key_valid_i === 1'b1 && tb_if.s_axi_arvalid_i === 1'b1, $sformatf(
+                "first edge after reset: key_valid %b arvalid %b",
+                tb_if.key_valid_i,
+                tb_if.s_axi_arvalid_i
+                ));
+        end
+      join_none
       hits_before    = env.sb.hits;
       checked_before = env.sb.checked;
       env.axi.max_delay = 0;
       env.axi.read_reg(REG_ID, id);
       env.axi.max_delay = 3;
       check(id == ID_VALUE, $sformatf("ID after reset reads %h", id));
+      env.drv.valid_percent = (n == 0) ? 100 : 80;
       first_accept = -1;
       for (int i = 0; i < 2000 && first_accept < 0; i++) begin
         @(posedge clk_i);
@@ -1063,6 +1136,7 @@ module tb_top #(
       "all_match":     test_all_match();
       "index_edges":   test_index_edges();
       "mixed":         test_mixed();
+      "key_types":     test_key_types();
       "random_full":   test_random_full();
       "latency":       test_latency();
       "throughput":    test_throughput();

@@ -35,3 +35,24 @@ TESTS += top:throughput:29
 TESTS += top:stall:25
 TESTS += top:frontdoor_v4:26
 TESTS += top:frontdoor_v6:27
+
+# ----------------------------------------------------------------------------
+# Macro models at 256 rules per module
+# ----------------------------------------------------------------------------
+# Every table is loaded through the front door, because the behavioral arrays
+# that the backdoor writes are not built here.
+BENCHES         += top_macro
+top_macro_TOP   := tb_top
+top_macro_SRCS   = -f rtl/models/models.f $(top_SRCS)
+top_macro_FLAGS := $(top_FLAGS) +incdir+rtl/include +define+MACL_MACRO_MODELS \
+                   -GRulesPerModule=256
+top_macro_DEPS  := $(top_DEPS) rtl/models/fakeregfile_64x64.sv rtl/models/fakeram7_2048x39.sv
+
+TESTS += top_macro:frontdoor_v4:31
+TESTS += top_macro:frontdoor_v6:32
+TESTS += top_macro:key_types:33
+TESTS += top_macro:index_edges:34
+TESTS += top_macro:prefix:35
+TESTS += top_macro:full_range:36
+TESTS += top_macro:multi_checker:37
+TESTS += top_macro:empty:38

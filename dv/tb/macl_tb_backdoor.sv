@@ -5,7 +5,8 @@
 
 // The word and rule counts are held in variables, so Verilator keeps the
 // copies as loops instead of unrolling 168 x 17 wide assignments.
-// The testbench must name its macl_top instance dut.
+// The testbench must name its macl_top instance dut. A build with the macro
+// models has no behavioral arrays to write, so there a preload stops the test.
 module macl_tb_backdoor
   import macl_pkg::*;
   import macl_tb_pkg::*;
@@ -28,6 +29,7 @@ module macl_tb_backdoor
   event                              tables_go;
   event                              actions_go;
 
+`ifndef MACL_MACRO_MODELS
   // --------------------------------------------------------------------------
   // Table copies
   // --------------------------------------------------------------------------
@@ -49,6 +51,13 @@ module macl_tb_backdoor
       if (bank_sel[i/BankRules]) dut.u_resolver.u_action_ram.mem_q[i] = actions[i];
     end
   end
+
+`else
+  always @(tables_go or actions_go) begin
+    $display("TEST FAILED: backdoor preload in a build with the macro models");
+    $fatal(1, "backdoor preload in a build with the macro models");
+  end
+`endif
 
   // --------------------------------------------------------------------------
   // Tasks

@@ -261,6 +261,12 @@ module tb_top #(
 
   // /0, /32 and /128 prefixes in an IPv4 bank and an IPv6 bank
   task automatic test_prefix();
+    localparam int V4Any = BankRules - 1;
+    localparam int V6Src = BankRules + 2;
+    localparam int V6Dst = BankRules + 4;
+    localparam int V6Near = BankRules + 6;
+    localparam int V6Any = BankRules + RulesPerModule - 1;
+
     logic           [ADDR_W-1:0] host4;
     logic           [ADDR_W-1:0] host6_src;
     logic           [ADDR_W-1:0] host6_dst;
@@ -275,7 +281,7 @@ module tb_top #(
     host6_src   = rng.bits128();
     host6_dst   = rng.bits128();
 
-    // IPv4: host /32 at 3, neighbour /31 at 7, everything /0 at 1000
+    // IPv4: host /32 at 3, neighbour /31 at 7, everything /0 last in bank 0
     r           = env.rgen.match_all();
     r.src_value = host4;
     r.src_mask  = {rng.bits128() >> 32, 32'hFFFF_FFFF};
@@ -284,20 +290,19 @@ module tb_top #(
     r.src_value = host4 ^ 128'h1;
     r.src_mask = {96'h0, 32'hFFFF_FFFE};
     env.rs.add(7, r);
-    env.rs.add(1000, env.rgen.match_all());
+    env.rs.add(V4Any, env.rgen.match_all());
 
-    // IPv6: source host at 2050, destination host at 2052, /127 at 2054,
-    // everything /0 at 3071
+    // IPv6: source host, destination host, source /127, everything /0 last
     r = env.rgen.match_all();
     r.src_value = host6_src;
     r.src_mask = '1;
-    env.rs.add(2050, r);
-    env.rs.add(2052, host_rule(host6_dst, MODE_IPV6));
+    env.rs.add(V6Src, r);
+    env.rs.add(V6Dst, host_rule(host6_dst, MODE_IPV6));
     r = env.rgen.match_all();
     r.src_value = host6_src;
     r.src_mask = prefix_mask(ADDR_W, 127);
-    env.rs.add(2054, r);
-    env.rs.add(3071, env.rgen.match_all());
+    env.rs.add(V6Near, r);
+    env.rs.add(V6Any, env.rgen.match_all());
     frontdoor_load(0, NumRules - 1);
 
     for (int i = 0; i < 40; i++) begin
@@ -313,31 +318,31 @@ module tb_top #(
       bit_index = 1 + rng.below(31);
       key.src[bit_index] = ~key.src[bit_index];
       item.data = key;
-      env.drv.push(directed(item, 1, 1000));
+      env.drv.push(directed(item, 1, V4Any));
 
       // IPv6 hosts and single-bit misses over the whole address
       item = env.kgen.random_key(MODE_IPV6);
       key = item.data;
       key.src = host6_src;
       item.data = key;
-      env.drv.push(directed(item, 1, 2050));
+      env.drv.push(directed(item, 1, V6Src));
       key.src[0] = ~key.src[0];
       item.data  = key;
-      env.drv.push(directed(item, 1, 2054));
+      env.drv.push(directed(item, 1, V6Near));
       a = host6_src;
       bit_index = (i == 0) ? 127 : 1 + rng.below(127);
       a[bit_index] = ~a[bit_index];
       key.src = a;
       item.data = key;
-      env.drv.push(directed(item, 1, 3071));
+      env.drv.push(directed(item, 1, V6Any));
       key.src   = rng.bits128();
       key.dst   = host6_dst;
       item.data = key;
-      env.drv.push(directed(item, 1, 2052));
+      env.drv.push(directed(item, 1, V6Dst));
       bit_index = (i == 1) ? 127 : rng.below(128);
       key.dst[bit_index] = ~key.dst[bit_index];
       item.data = key;
-      env.drv.push(directed(item, 1, 3071));
+      env.drv.push(directed(item, 1, V6Any));
     end
     env.drv.valid_percent = 90;
     env.mon.ready_percent = 80;
@@ -587,9 +592,12 @@ module tb_top #(
   // Rules at the first and last index and at module and bank boundaries
   task automatic test_index_edges();
     logic           [ADDR_W-1:0] dst         [5];
-    int                          idx         [5] = '{0, 1023, 1024, 2047, 2048};
-    int                          expect_index[5] = '{0, 1023, 1023, 2047, 2048};
+    int                          idx         [5];
+    int                          expect_index[5];
     macl_key_item_t              item;
+
+    idx          = '{0, RulesPerModule - 1, RulesPerModule, BankRules - 1, BankRules};
+    expect_index = '{0, RulesPerModule - 1, RulesPerModule - 1, BankRules - 1, BankRules};
 
     foreach (dst[i]) dst[i] = rng.bits128();
     dst[2] = dst[1];
@@ -616,14 +624,63 @@ module tb_top #(
     drain();
   endtask
 
-  // Bank 0 IPv4 with 2,048 rules, bank 1 IPv6 with 1,024, keys interleaved
+  // Both key types against the four pairs of bank modes
+  task automatic test_key_types();
+    macl_mode_e     modes        [NUM_BANKS];
+    int             catch_all    [NUM_BANKS];
+    int             expect_index;
+    int             index;
+    macl_key_item_t item;
+
+    env.rgen.gen_bounds(env.rs);
+    env.axi.load_bounds();
+    env.kgen.v6_percent = 50;
+    for (int b = 0; b < NUM_BANKS; b++) catch_all[b] = b * BankRules + RulesPerModule - 1;
+
+    for (int pair = 0; pair < 4; pair++) begin
+      modes[0] = macl_mode_e'(pair[0]);
+      modes[1] = macl_mode_e'(pair[1]);
+      for (int b = 0; b < NUM_BANKS; b++) env.axi.set_bank_mode(b, modes[b]);
+      env.axi.set_default_action(rng.next32());
+
+      // catch-all per bank, so a key hits the lowest bank of its own type
+      for (int b = 0; b < NUM_BANKS; b++) env.axi.write_rule(catch_all[b], env.rgen.match_all());
+      env.axi.wait_idle();
+      env.rs.refresh();
+      for (int i = 0; i < 100; i++) begin
+        item = env.kgen.random_key(macl_mode_e'(rng.chance(50)));
+        expect_index = -1;
+        for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+          if (modes[b] == item.ktype) expect_index = catch_all[b];
+        end
+        env.drv.push(directed(item, expect_index >= 0, expect_index));
+      end
+      env.drv.valid_percent = 90;
+      env.mon.ready_percent = 80;
+      drain();
+
+      // random rules ahead of the catch-alls
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int i = 0; i < 10; i++) begin
+          index = b * BankRules + rng.below(RulesPerModule - 1);
+          env.axi.write_rule(index, env.rgen.gen_rule(modes[b]));
+        end
+      end
+      env.axi.wait_idle();
+      env.rs.refresh();
+      run_keys(500, 90, 80);
+      $display("[%s] banks %s/%s checked", test_name, modes[0].name(), modes[1].name());
+    end
+  endtask
+
+  // Bank 0 full in IPv4 mode, bank 1 full in IPv6 mode, keys interleaved
   task automatic test_mixed();
     env.axi.set_bank_mode(1, MODE_IPV6);
     env.axi.wait_idle();
     env.rgen.gen_bounds(env.rs);
     env.axi.load_bounds();
     env.rgen.fill(env.rs, 0, NumRules);
-    check(env.rs.by_type[0].size() == 2048 && env.rs.by_type[1].size() == 1024,
+    check(env.rs.by_type[0].size() == BankRules && env.rs.by_type[1].size() == RulesPerModule,
           "mixed rule counts");
     preload(2'b11);
     env.kgen.v6_percent = 50;
@@ -749,6 +806,18 @@ module tb_top #(
       accepted_at_start = env.drv.accepted;
       env.mon.hold_low = 1;
       repeat (stall_cycles) @(posedge clk_i);
+      check(tb_if.key_ready_o === 1'b0 && tb_if.res_valid_o === 1'b1, $sformatf(
+            "stall %0d: key_ready %b res_valid %b with every credit taken",
+            n,
+            tb_if.key_ready_o,
+            tb_if.res_valid_o
+            ));
+      check(env.sb.outstanding() == RESULT_DEPTH, $sformatf(
+            "stall %0d: %0d keys in flight, %0d credits expected",
+            n,
+            env.sb.outstanding(),
+            RESULT_DEPTH
+            ));
       during_stall = env.drv.accepted - accepted_at_start;
       if (during_stall > max_during_stall) max_during_stall = during_stall;
       env.mon.hold_low = 0;
@@ -791,14 +860,26 @@ module tb_top #(
       check(env.sb.outstanding() > 0, "no key in flight at reset");
 
       // reset with keys in flight and keys still offered
+      env.drv.valid_percent = 100;
       apply_reset(2 + rng.below(8));
       release_edge = longint'(tb_if.cycle);
+      fork
+        begin
+          @(posedge clk_i);
+          check(tb_if.key_valid_i === 1'b1 && tb_if.s_axi_arvalid_i === 1'b1, $sformatf(
+                "first edge after reset: key_valid %b arvalid %b",
+                tb_if.key_valid_i,
+                tb_if.s_axi_arvalid_i
+                ));
+        end
+      join_none
       hits_before    = env.sb.hits;
       checked_before = env.sb.checked;
       env.axi.max_delay = 0;
       env.axi.read_reg(REG_ID, id);
       env.axi.max_delay = 3;
       check(id == ID_VALUE, $sformatf("ID after reset reads %h", id));
+      env.drv.valid_percent = (n == 0) ? 100 : 80;
       first_accept = -1;
       for (int i = 0; i < 2000 && first_accept < 0; i++) begin
         @(posedge clk_i);
@@ -1055,6 +1136,7 @@ module tb_top #(
       "all_match":     test_all_match();
       "index_edges":   test_index_edges();
       "mixed":         test_mixed();
+      "key_types":     test_key_types();
       "random_full":   test_random_full();
       "latency":       test_latency();
       "throughput":    test_throughput();

@@ -1,3 +1,8 @@
+# ============================================================================
+# order.sby
+# Result order and latency at the formal size
+# ============================================================================
+
 [options]
 mode prove
 depth 18

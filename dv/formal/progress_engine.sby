@@ -1,3 +1,8 @@
+# ============================================================================
+# progress_engine.sby
+# Write-back and readback bounds at the formal size
+# ============================================================================
+
 [options]
 mode prove
 depth 18

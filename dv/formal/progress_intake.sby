@@ -1,3 +1,8 @@
+# ============================================================================
+# progress_intake.sby
+# Intake and slot supply bounds at the formal size
+# ============================================================================
+
 [options]
 mode prove
 depth 18

@@ -223,18 +223,16 @@ module macl_atomicity_model
   // Expected outcome over the current state
   function automatic outcome_t outcome(logic [KEY_W-1:0] data, logic ktype);
     outcome_t outcome_v;
-    vector_t  vector;
-    vector_t  keep;
-    logic     bank;
-    logic     module_sel;
+    vector_t vector;
+    vector_t keep;
+    logic [IndexW-1:0] index;
 
     vector                   = key_vector(data, ktype, active_q);
     keep                     = ktype ? V6Keep : V4Keep;
     outcome_v                = '0;
     outcome_v.default_action = default_q;
     for (int i = NumRules - 1; i >= 0; i--) begin
-      bank       = IndexW'(i) >> (RowW + 1);
-      module_sel = (IndexW'(i) >> RowW) & 1'b1;
+      index = IndexW'(i);
       if (rule_known_q[i]) begin
         if (rule_valid_q[i] && rule_mode_q[i] == ktype &&
             ((vector ^ rule_value_q[i]) & rule_mask_q[i] & keep) == '0) begin
@@ -243,7 +241,7 @@ module macl_atomicity_model
           outcome_v.action       = action_q[i];
           outcome_v.action_known = action_known_q[i];
         end
-      end else if (bank_mode_q[bank] == ktype && !(ktype && module_sel)) begin
+      end else if (bank_mode_q[index[RowW+1]] == ktype && !(ktype && index[RowW])) begin
         outcome_v.unknown_mask[i] = 1'b1;
       end
     end
@@ -305,7 +303,7 @@ module macl_atomicity_model
   assign commit_addr = wr_addr_q;
   assign commit_data = wr_data_q;
   assign db_index    = commit_data[IndexW-1:0];
-  assign db_in_range = commit_data[11:0] < 12'(NumRules);
+  assign db_in_range = 32'(commit_data[11:0]) < NumRules;
   assign db_bank     = db_index[RowW+1];
   assign db_opcode   = commit_data[27:24];
   assign db_pattern  = rule_pattern(stage_q, bank_mode_q[db_bank]);

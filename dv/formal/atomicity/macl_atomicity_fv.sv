@@ -58,27 +58,27 @@ module macl_atomicity_fv
   // Actions are only moved, never decoded, so two bits tell old from new.
   localparam int unsigned ActionBits = 2;
 
-  logic                  awvalid_q;
-  logic                  wvalid_q;
-  logic                  busy_q;
-  logic [AXI_ADDR_W-1:0] awaddr_q;
-  logic [AXI_DATA_W-1:0] wdata_q;
-  logic                  awready;
-  logic                  wready;
-  logic                  bvalid;
-  logic [           1:0] bresp;
-  logic [AXI_ADDR_W-1:0] start_addr;
-  logic [AXI_DATA_W-1:0] start_data;
-  logic [           3:0] opcode;
+  logic                          awvalid_q;
+  logic                          wvalid_q;
+  logic                          busy_q;
+  logic         [AXI_ADDR_W-1:0] awaddr_q;
+  logic         [AXI_DATA_W-1:0] wdata_q;
+  logic                          awready;
+  logic                          wready;
+  logic                          bvalid;
+  logic         [           1:0] bresp;
+  logic         [AXI_ADDR_W-1:0] start_addr;
+  logic         [AXI_DATA_W-1:0] start_data;
+  macl_opcode_e                  opcode;
 
   // Write rule, Delete rule, Write action, Commit checkers, Set bank mode
   always_comb begin
     unique case (db_opcode_i)
-      3'd0:    opcode = 4'd1;
-      3'd1:    opcode = 4'd2;
-      3'd2:    opcode = 4'd3;
-      3'd3:    opcode = 4'd4;
-      default: opcode = 4'd5;
+      3'd0:    opcode = OP_WRITE_RULE;
+      3'd1:    opcode = OP_DELETE_RULE;
+      3'd2:    opcode = OP_WRITE_ACTION;
+      3'd3:    opcode = OP_COMMIT_CHECKERS;
+      default: opcode = OP_SET_BANK_MODE;
     endcase
   end
 

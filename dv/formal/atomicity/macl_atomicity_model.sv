@@ -336,7 +336,7 @@ module macl_atomicity_model
       // commands
       if (commit_addr == AddrDoorbell) begin
         unique case (db_opcode)
-          4'd1: begin
+          OP_WRITE_RULE: begin
             if (db_in_range) begin
               rule_known_q[db_index]   <= 1'b1;
               rule_valid_q[db_index]   <= 1'b1;
@@ -344,19 +344,19 @@ module macl_atomicity_model
               action_known_q[db_index] <= 1'b1;
             end
           end
-          4'd2: begin
+          OP_DELETE_RULE: begin
             if (db_in_range) begin
               rule_known_q[db_index] <= 1'b1;
               rule_valid_q[db_index] <= 1'b0;
             end
           end
-          4'd3: begin
+          OP_WRITE_ACTION: begin
             if (db_in_range) begin
               action_known_q[db_index] <= 1'b1;
             end
           end
-          4'd4: active_q <= shadow_q;
-          4'd5: begin
+          OP_COMMIT_CHECKERS: active_q <= shadow_q;
+          OP_SET_BANK_MODE: begin
             // Without a complete history the bank may be preloaded next.
             bank_mode_q[commit_data[16]] <= commit_data[20];
             for (int i = 0; i < NumRules; i++) begin
@@ -377,9 +377,9 @@ module macl_atomicity_model
   logic db_rule;
   logic db_action;
 
-  assign db_rule = commit && commit_addr == AddrDoorbell && db_opcode == 4'd1 && db_in_range;
+  assign db_rule = commit && commit_addr == AddrDoorbell && db_opcode == OP_WRITE_RULE && db_in_range;
   assign db_action = commit && commit_addr == AddrDoorbell && db_in_range &&
-                     (db_opcode == 4'd1 || db_opcode == 4'd3);
+                     (db_opcode == OP_WRITE_RULE || db_opcode == OP_WRITE_ACTION);
 
   always_ff @(posedge clk_i) begin
     if (db_rule) begin

@@ -31,7 +31,7 @@ all: lint test elab
 BENCHES   :=
 TESTS     :=
 BIND_SRCS :=
-include $(sort $(wildcard dv/*.mk dv/*/*.mk))
+include $(sort $(wildcard dv/*.mk dv/*/*.mk dv/*/*/*.mk))
 
 define BENCH_RULES
 $(BUILD)/sim/$(1)/V$($(1)_TOP): $$(shell cat $(RTL_F) rtl/*/*.f 2>/dev/null | grep -v '^[-+]') $$(filter-out -% +%,$$($(1)_SRCS)) $$($(1)_DEPS)

@@ -14,12 +14,14 @@ RTL_F     := rtl/macl.f
 MODELS_F  := rtl/models/models.f
 WAIVERS   := rtl/lint/verilator_waivers.vlt
 
-# Simulation: random initial state, assertions on
+# Simulation: random initial state, assertions on, line, branch and user
+# coverage written by every test run
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique -O3 \
+             --coverage-line --coverage-user dv/coverage/coverage.vlt \
              --output-split 20000 -j $(JOBS) -CFLAGS -O2
 
-.PHONY: all lint test elab synth mutants clean
+.PHONY: all lint test coverage elab synth mutants clean
 all: lint test elab
 
 # ----------------------------------------------------------------------------
@@ -47,6 +49,10 @@ $(foreach b,$(BENCHES),$(eval $(call BENCH_RULES,$(b))))
 TESTS_FILTER ?= .
 test:
 	@BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_tests.sh "$(TESTS_FILTER)" $(TESTS)
+
+# Merges the data files of the last `make test`, one per test of TESTS
+coverage:
+	dv/coverage/coverage.py --build $(BUILD) $(TESTS)
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped file list

@@ -8,7 +8,7 @@ filter=$1
 shift
 build=${BUILD:-build}
 jobs=${JOBS:-4}
-mkdir -p "$build/logs"
+mkdir -p "$build/logs" "$build/coverage"
 
 selected=()
 for t in "$@"; do
@@ -39,7 +39,10 @@ run_one() {
     echo "FAIL $t (no binary)" > "$log.status"
     return
   fi
-  timeout 900 "$bin" +verilator+seed+"$seed" +verilator+rand+reset+2 +TEST="$test" +SEED="$seed" > "$log" 2>&1
+  local cov="$build/coverage/${bench}_${test}_${seed}.dat"
+  rm -f "$cov"
+  timeout 900 "$bin" +verilator+seed+"$seed" +verilator+rand+reset+2 +TEST="$test" +SEED="$seed" \
+    +verilator+coverage+file+"$cov" > "$log" 2>&1
   local rc=$?
   if [[ $rc -eq 0 ]] && grep -q "^TEST PASSED" "$log" && ! grep -qE "^TEST FAILED|%Error|Assertion failed" "$log"; then
     echo "PASS $t" > "$log.status"

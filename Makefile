@@ -52,7 +52,7 @@ test:
 
 # Merges the data files of the last `make test`, one per test of TESTS
 coverage:
-	dv/coverage/coverage.py --build $(BUILD) $(TESTS)
+	@dv/coverage/coverage.py --build $(BUILD) $(TESTS)
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped file list

@@ -1,0 +1,269 @@
+=================================
+Motala-ACL Verification Plan
+=================================
+
+1 Environment
+=============
+
+Every unit is verified at the top level, in two testbenches that drive
+``macl_top`` through its own ports. Keys come from a parser model on the key
+stream and rules are loaded through the simulation backdoor (interface
+specification, Section 13) or through the AXI4-Lite registers. Every result is
+compared with a C reference model over DPI, a linear first-match search over
+the rule list written from the interface specification. The model also keeps
+the committed command sequence, so a lookup that races an update is checked
+against every prefix that its acceptance edge allows (Section 8.2 of the
+interface specification). The update engine and the match-vector reduction
+also have unit testbenches with their own reference models, and the shared
+wrappers have one bench on the macro models and one on flip-flops.
+
+Every test runs on a fixed seed from random initial state
+(``--x-assign unique --x-initial unique``, ``+verilator+rand+reset+2``) with
+the assertions of every module enabled. A test passes when it prints
+``TEST PASSED``, exits with status 0 and has logged no error or failed
+assertion. The benches are listed in Table 1.
+
+.. table:: Table 1. Testbenches
+
+   ============  =================  ===============================  ==============================================
+   Bench         Top                Size                             Checks
+   ============  =================  ===============================  ==============================================
+   top           tb_top             Shipped                          Lookups against the reference model, latency,
+                                                                     throughput, stalls, reset
+   upd           tb_update          Shipped                          Commands, registers, readback, interrupts and
+                                                                     updates under traffic against the model
+   top_small     tb_top             128 rules per module             As top, for mutant runs
+   upd_small     tb_update          128 rules per module             As upd, for mutant runs
+   top_macro     tb_top             256 rules per module             As top, RAM wrappers on the macro models,
+                                                                     rules loaded through the registers only
+   engine        tb_update_engine   2 rules, 3 and 6 strides         Engine against its own model, atomicity check
+   engine_med    tb_update_engine   64 rules, 34 and 82 strides      As engine, full stride counts
+   reduce        tb_match_reduce    64 rules, reduced strides        Reduction and encoders against a reference
+   reduce_full   tb_match_reduce    Shipped                          As reduce, encoders outside
+   common        tb_common          Macro-sized arrays               RAM wrappers on the macro models, FIFO, delay
+                                                                     line, reset synchronizer
+   common_flops  tb_common          Macro-sized arrays               RAM wrappers on flip-flops
+   ============  =================  ===============================  ==============================================
+
+The synthesized netlist must also pass one top-level test in Icarus, started
+from X with the macro models, in ``make pnr`` outside CI.
+
+2 Coverage
+==========
+
+2.1 Metrics
+-----------
+
+``make test`` builds every bench with Verilator line, branch and user
+coverage, and every test writes its own data file. ``make coverage`` then
+merges the files of the test list with ``verilator_coverage`` and checks the
+figures of Table 2. It needs no build or run of its own. It fails when a data
+file of the test list is missing, when a line of a data file cannot be
+parsed, when an exclusion no longer matches its line, when a cover bin is
+empty, or when a figure is below its target.
+
+.. table:: Table 2. Coverage targets
+
+   ==========  ========================================================  ======
+   Metric      Counted                                                   Target
+   ==========  ========================================================  ======
+   Lines       Source lines of ``rtl/`` reached by any test of any        90 %
+               bench, per unit (folder under ``rtl/``) and in total
+   Branches    Verilator branch points (both arms of every ``if`` and     90 %
+               conditional operator), per unit and in total
+   Cover bins  Every bin of every covergroup and every cover property     Every
+               named in Table 3, and the cover properties of the RTL      bin
+   ==========  ========================================================  ======
+
+The macro simulation models (``rtl/models``) and every file under ``dv/`` are
+outside the line and branch count. A line reached at any size counts, so a
+unit bench at a reduced size covers the same lines as the shipped build.
+Items of a ``case`` statement are Verilator line points and count as lines.
+Code under ```ifdef SYNTHESIS`` is not compiled in simulation and is not
+counted.
+
+2.2 Exclusions
+--------------
+
+Every exclusion sits in ``dv/coverage/exclusions.txt`` with the file and line,
+the text that must stand on that line, and the reason. An exclusion takes the
+line, branch and cover points of its line out of the count. A hole is closed
+with a test, never with an exclusion. Exclusions are limited to code that no
+legal stimulus can reach and to points whose counters Verilator drops.
+
+2.3 Cover points
+----------------
+
+The cover points are covergroups and cover properties in
+``dv/coverage/macl_cover.sv``, bound into ``macl_top`` in both top-level
+benches. They observe the ports and, where a port does not show the case,
+internal signals by hierarchical reference. A covergroup bin is named
+``group.point.bin`` and a cross bin joins its bins with ``_x_``. Verilator
+returns 0 from ``get_coverage()``, so the bins are counted from the merged
+data.
+
+3 Features, rules and tests
+===========================
+
+Table 3 maps every feature and every rule of the interface specification to
+the tests that exercise it and to the cover points that show it was reached.
+Test names are bench:test as registered in ``dv/*.mk`` and ``dv/*/*.mk``.
+Sections refer to the interface specification.
+
+.. table:: Table 3. Test plan
+
+   ===  ========================================  ========  ========================================  ============================================
+   No   Feature or rule                           Section   Tests                                     Cover points
+   ===  ========================================  ========  ========================================  ============================================
+   1    First match over a full IPv4 table        6.1, 6.2  top:random_full, top:latency,             winner_v4_cg.module_id
+                                                            reduce:random, reduce_full:random
+   2    First match over IPv6 banks               6.2       top:frontdoor_v6, top:prefix,             winner_v6_cg.module_id
+                                                            top_macro:frontdoor_v6
+   3    Each key type against each bank mode      6.2       top:key_types, top:mixed,                 key_mode_cg.type_x_modes
+                                                            top:bank_switch, upd:bank_switch,
+                                                            upd:mixed_catchall
+   4    A hit in each module of each bank         6.2       top:index_edges, top:mixed,               winner_v4_cg.module_id,
+                                                            top:key_types                             winner_v6_cg.module_id
+   5    Lower index wins, module and bank edges   6.2       top:index_edges, reduce:prio_single,      winner_v4_cg.module_id
+                                                            reduce:prio_random
+   6    Miss returns hit 0, index 0 and the       6.2, 9.5  top:empty                                 ResultMiss_C
+        default action
+   7    /0, /32 and /128 prefixes                 6.1       top:prefix, top:frontdoor_v4,             rule_cg.mode_x_src_prefix,
+                                                            top:frontdoor_v6                          rule_cg.dst_prefix
+   8    Range of 0 to 65,535 against a checker    6.1, 6.3  top:full_range                            FullRangeSrcHit_C, FullRangeDstHit_C,
+        left as don't-care                                                                            rule_cg.sport_x_dport
+   9    A key hitting several checkers            6.3       top:multi_checker                         checker_cg.src_hits, checker_cg.dst_hits
+   10   Empty checker, bounds after reset         6.3       top:full_range                            checker_cg.src_hits, checker_cg.dst_hits
+   11   Every rule matching                       6.1       top:all_match                             AllMatchBank0_C, AllMatchBank1_C
+   12   Rule compile against the field semantics  6.1       top:selfcheck, top:frontdoor_v4           rule_cg.sport_x_dport
+   13   Commit checkers takes the whole shadow    6.3, 8.1  upd:commit_shadow, top:frontdoor_v4       CommitAfterShadow_C, ShadowAfterCommit_C
+        set
+   14   Credits, intake stops when they run out   7.1       top:stall                                 KeyHeldByCredits_C, CreditsExhausted_C
+   15   Forced bubbles, at most one in 16 cycles  7.1       top:throughput, upd:saturate              BubbleWithKeyOffered_C, ForcedBubble_C
+   16   Throughput of 15 keys in 16 cycles        7.1       top:throughput, upd:saturate              measured by the tests
+   17   Latency of exactly 16 cycles              7.2       top:latency, top:stall, upd:saturate      measured by the tests
+   18   Result backpressure, fields held          7.2       top:random_full, top:stall                ResultBackpressure_C
+   19   Every command of Table 5                  8.1       upd:random_gaps, upd:saturate,            command_cg.opcode, writeback_cg.entry
+                                                            upd:delete_action, top:frontdoor_v4
+   20   Commit at the doorbell, visibility        8.2       upd:random_gaps, upd:saturate,            override_cg.outcome, OverrideAction_C
+        window                                              engine:random
+   21   Override candidate beating and losing to  8.2       upd:saturate, upd:mixed_catchall,         override_cg.outcome
+        a table hit                                         upd:random_gaps
+   22   Doorbell to commit within 300 cycles      8.2       upd:burst4                                DoorbellDuringWriteback_C
+   23   Queue of four, QUEUE_LEVEL, write-back    8.3       upd:burst4, engine:queue_full,            QueueFull_C, writeback_cg.entry
+        in order                                            engine:four_writes
+   24   Every doorbell error code and the check   8.4       upd:errors, engine:queue_full             command_cg.outcome, command_cg.opcode,
+        order                                                                                         DoorbellError_C
+   25   Access outcomes of Table 7                9.1       upd:regmap, upd:errors                    axi_write_cg.target, axi_read_cg.target,
+                                                                                                      WriteSlverr_C, ReadSlverr_C
+   26   AW and W in either order                  9.1       upd:errors                                AwBeforeW_C, WBeforeAw_C, AwWTogether_C
+   27   Responses held by the master              9.1       upd:regmap, upd:errors                    BresponseHeld_C, RresponseHeld_C
+   28   Register map, reset values, reserved      9.2       upd:regmap                                axi_read_cg.target
+        bits
+   29   Staging registers and checker selects     9.3       upd:readback_fields, top:frontdoor_v4     rule_cg.sport_x_dport
+   30   Interrupt status, enable and irq_o        9.4       upd:irq                                   IrqRbDone_C, IrqCmdError_C, IrqQueueEmpty_C,
+                                                                                                      IrqRaised_C
+   31   Status set in the cycle of its W1C clear  9.4       upd:irq                                   StatusSetDuringClear_C
+   32   Default action, and its change under      9.5       top:empty                                 ResultMiss_C, DefaultActionUnderTraffic_C
+        traffic
+   33   Readback done, fields in the staging      10        upd:readback_fields, upd:read_twice       readback_cg.outcome, readback_cg.mode,
+        layout                                                                                        ReleaseAfterDone_C
+   34   Readback superseded                       10        upd:read_supersede, upd:read_mode_write   readback_cg.outcome, ReadThenSameRow_C,
+                                                                                                      ReadThenSetMode_C
+   35   Read rule refused while busy              8.4, 10   upd:read_twice, upd:errors                command_cg.outcome
+   36   RELEASE ignored while BUSY                10        upd:read_twice                            ReleaseWhileBusy_C
+   37   Probes sharing slots with write-back      10        upd:read_v6_write,                        ProbeBetweenLookups_C
+                                                            engine_med:probe_share
+   38   Doorbell and a staging write              11        upd:random_gaps, upd:commit_shadow        DoorbellAfterStaging_C,
+                                                                                                      StagingAfterDoorbell_C
+   39   Shadow-bound write and Commit checkers    11        upd:commit_shadow                         ShadowAfterCommit_C, CommitAfterShadow_C
+   40   Read rule and a later command on its      11        upd:read_supersede,                       ReadThenSameRow_C
+        index                                               engine:read_supersede
+   41   Two commands on one index                 11        upd:delete_action, engine:del_wa,         WriteAfterWrite_C, DeleteAfterWrite_C,
+                                                            engine:wr_wa, engine:random               WriteAfterDelete_C, ActionAfterWrite_C,
+                                                                                                      ActionAfterDelete_C, WriteAfterAction_C
+   42   Set bank mode over queued commands of     11        upd:errors, upd:read_mode_write           SetModeOverQueued_C, ReadThenSetMode_C
+        its bank
+   43   One bank switched from IPv4 to IPv6       11        top:bank_switch, upd:bank_switch          bank_switch_cg.bank_x_direction,
+        while the other keeps serving                                                                 FlushedBankSearched_C
+   44   AXI read and write of one register in     11        upd:regmap                                ReadWriteSameRegister_C
+        one cycle
+   45   Doorbell while a command is written back  11        upd:burst4, upd:saturate                  DoorbellDuringWriteback_C
+   46   Key and update slot                       11        upd:saturate, top:throughput              WriteBetweenLookups_C, ProbeBetweenLookups_C
+   47   Reset in mid-traffic, key and AXI access  12        top:reset, upd:reset_mid,                 ResetMidTraffic_C, AxiFirstCycle_C,
+        in the first cycle after it                         upd:reset_ready                           KeyFirstReadyCycle_C
+   48   Reset in mid-update and mid-readback      12        upd:reset_mid, engine:reset_wb,           ResetMidUpdate_C, ResetMidReadback_C
+                                                            engine:reset_rb, engine:random_reset
+   49   AXI access before initialization ends     12        upd:reset_ready, top:reset                AxiFirstCycle_C
+   50   Initialization of the valid bits,         12        upd:reset_ready, engine:init              KeyFirstReadyCycle_C
+        INIT_DONE
+   51   RAM wrappers with read during write,      13        common:ram1r1w, common:collide,           lines and branches only
+        FIFO, delay line, reset synchronizer                common:ram1rw, common:fifo, common:misc,
+                                                            common_flops:ram1r1w
+   52   Top level on the macro models             13        top_macro:frontdoor_v4,                   as for the top bench
+                                                            top_macro:prefix, top_macro:key_types
+   ===  ========================================  ========  ========================================  ============================================
+
+The cover properties ForcedBubble_C, CreditsExhausted_C, AwBeforeW_C,
+WBeforeAw_C, AwWTogether_C and DoorbellError_C sit in the RTL of the front end
+and the register block, and BothModulesHit_C and TapBitSet_C in the reduction.
+They are counted with the others.
+
+Two rules cannot be reached at ``macl_top`` in this design, as found by
+reading the RTL, and their RTL cover properties are excluded. A doorbell never
+waits for initialization (Section 12), because initialization ends on the
+same edge as the earliest doorbell that can execute after a reset
+(DoorbellStall_C). A shadow-bound write never meets Commit checkers in one
+cycle, because the register block takes no new write until the doorbell has
+its B response (WriteWithCommit_C).
+
+4 Formal proofs
+===============
+
+5 Results
+=========
+
+The figures of Table 4 come from one run of ``make test`` and
+``make coverage`` over the CI test list with the top and upd benches built at
+64 rules per module and every unit bench at its size of Table 1. The shipped
+build of the top and upd benches was not run for coverage. Four tests wrote
+no data because they failed at this size (top:prefix, top:index_edges and
+top:mixed on seeds 17 and 28 place rules for 1,024 rules per module), so 104
+of the 108 tests of the list contributed. The figures are after the seven
+exclusions of ``dv/coverage/exclusions.txt``. Before them, the register block
+reached 219 of 224 lines (97.8 %) and 61 of 62 branches.
+
+.. table:: Table 4. Line and branch coverage by unit
+
+   ==========  ===========  ==========
+   Unit        Lines        Branches
+   ==========  ===========  ==========
+   common      47 of 47     34 of 34
+   csr         219 of 219   60 of 60
+   frontend    95 of 95     26 of 26
+   range       9 of 9       6 of 6
+   reduce      84 of 84     14 of 14
+   resolver    63 of 63     16 of 16
+   table       40 of 40     18 of 18
+   update      332 of 332   102 of 102
+   Total       889 of 889   276 of 276
+   ==========  ===========  ==========
+
+Of the 151 cover bins, 148 were hit. The empty bins are listed in Table 5
+with the stimulus that would fill them.
+
+.. table:: Table 5. Empty cover bins
+
+   ===========================  ===============================================================
+   Cover point                  Stimulus
+   ===========================  ===============================================================
+   WriteAfterAction_C           Under saturating keys, Write action on index i and, before it is
+                                written back, Write rule on i. Keys that match the new rule must
+                                return i with the action of the Write rule.
+   StatusSetDuringClear_C       Write 1 to IRQ_STATUS on every cycle while a readback ends or
+                                the queue drains, so that one write meets the event. The bit
+                                must read 1 after that write.
+   DefaultActionUnderTraffic_C  Write DEFAULT_ACTION with missing keys in flight. Keys accepted
+                                16 or more cycles before the W handshake return the old value,
+                                keys accepted after the B handshake the new one.
+   ===========================  ===============================================================

@@ -223,15 +223,16 @@ its B response (WriteWithCommit_C).
 5 Results
 =========
 
-The figures of Table 4 come from one run of ``make test`` and
-``make coverage`` over the CI test list with the top and upd benches built at
-64 rules per module and every unit bench at its size of Table 1. The shipped
-build of the top and upd benches was not run for coverage. Four tests wrote
-no data because they failed at this size (top:prefix, top:index_edges and
-top:mixed on seeds 17 and 28 place rules for 1,024 rules per module), so 104
-of the 108 tests of the list contributed. The figures are after the seven
-exclusions of ``dv/coverage/exclusions.txt``. Before them, the register block
-reached 219 of 224 lines (97.8 %) and 61 of 62 branches.
+The figures of Table 4 come from runs of ``make test``, bench by bench, and
+one ``make coverage`` over the CI test list of 117 tests. Every test passed
+and wrote its data file. The top and upd benches were built at 64
+rules per module, top_macro and every unit bench at their sizes of Table 1.
+The upd tests ran on the testbench revision before the shared prefix search
+of the scoreboards, and the shipped build of the top and upd benches was not
+run for coverage. The figures are after the seven exclusions of
+``dv/coverage/exclusions.txt``. Before them, the register block reached 219
+of 224 lines (97.8 %) and 61 of 62 branches, and every other unit all of its
+lines and branches.
 
 .. table:: Table 4. Line and branch coverage by unit
 
@@ -249,7 +250,7 @@ reached 219 of 224 lines (97.8 %) and 61 of 62 branches.
    Total       889 of 889   276 of 276
    ==========  ===========  ==========
 
-Of the 151 cover bins, 148 were hit. The empty bins are listed in Table 5
+Of the 151 cover bins, 148 were hit, so ``make coverage`` fails on this run. The empty bins are listed in Table 5
 with the stimulus that would fill them.
 
 .. table:: Table 5. Empty cover bins

@@ -104,7 +104,7 @@ module macl_cover
   end
 
   // --------------------------------------------------------------------------
-  // Lookups: key type against bank modes
+  // Key type against bank modes
   // --------------------------------------------------------------------------
   covergroup key_mode_cg;
     key_type: coverpoint ctx_k3_i.ktype {bins ipv4 = {MODE_IPV4}; bins ipv6 = {MODE_IPV6};}
@@ -120,7 +120,7 @@ module macl_cover
   end
 
   // --------------------------------------------------------------------------
-  // Lookups: winning module
+  // Winning module of a hit
   // --------------------------------------------------------------------------
   logic [1:0] winner_module;
 
@@ -150,7 +150,7 @@ module macl_cover
   end
 
   // --------------------------------------------------------------------------
-  // Lookups: range checkers
+  // Range checker hits
   // --------------------------------------------------------------------------
   logic [4:0] src_hits;
   logic [4:0] dst_hits;
@@ -186,7 +186,7 @@ module macl_cover
   cover property (@(posedge clk_i) disable iff (!rst_ni) k1_valid_i && |(dst_full & dst_hit_k1_i));
 
   // --------------------------------------------------------------------------
-  // Lookups: every rule matching
+  // Every rule matching
   // --------------------------------------------------------------------------
   AllMatchBank0_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -227,9 +227,7 @@ The figures of Table 4 come from runs of ``make test``, bench by bench, and
 one ``make coverage`` over the CI test list of 117 tests. Every test passed
 and wrote its data file. The top and upd benches were built at 64
 rules per module, top_macro and every unit bench at their sizes of Table 1.
-The upd tests ran on the testbench revision before the shared prefix search
-of the scoreboards, and the shipped build of the top and upd benches was not
-run for coverage. The figures are after the seven exclusions of
+The shipped build of the top and upd benches was not run for coverage. The figures are after the seven exclusions of
 ``dv/coverage/exclusions.txt``. Before them, the register block reached 219
 of 224 lines (97.8 %) and 61 of 62 branches, and every other unit all of its
 lines and branches.

@@ -94,37 +94,37 @@ port names are those of ``macl_top``.
 
 .. table:: Table 3. Internal interfaces
 
-   ======================  ===============  ========  =================================================
-   Signal                  From -> to       Stage     Meaning
-   ======================  ===============  ========  =================================================
-   sport_k1, dport_k1      front -> range   K1        Ports of the K1 key
-   src_hit_k1, dst_hit_k1  range -> front   K1        Combinational hits against the active bounds
-   k2_valid, k2_type,      front -> engine  K2        K2 lookup present, its type and stride vector
-   k2_strides                                         (IPv4 in the low bits, upper bits 0)
-   slot_req                engine -> front  -         Engine needs slots; front end forces bubbles
-   bank_mode               engine -> front  -         Mode of each bank after all commits
-   ctx_k3                  front -> top     K3        Lookup context; delayed in the top to R1 and P4
-   tbl_addr_k3, tbl_ren    front -> table   K3        Read word (0 to 15) and enable of every table
-   tbl_wr_k3               engine -> table  K3        Table write of a slot, one per bank
-   probe_k3                engine -> table  K3        Probe of a slot: probed table reads ``word``,
-                                                      every other table of the bank reads word 16
-   tbl_rdata_t1            table -> reduce  T1        Read data of every table
-   ctx_r1.search/mode      top -> reduce    R1        Bank searched by this lookup, bank mode
-   ovr_mask_r1, flush_r1   engine -> reduce R1        Rows to mask, bank flush
-   probe_r1                engine -> reduce R1        Probe of the slot at R1 (bank, mode, module, row)
-   tap_valid/bit_r2        reduce -> engine R2        Probed bit, before masks and flush
-   mod_hit/row_p4          reduce -> resolv P4        Lowest hit of each module
-   ctx_p4                  top -> resolv    P4        Lookup context
-   ovr_cand_p4             engine -> resolv P4        Best override candidate index
-   act_op_g                engine -> resolv G         Action write or read of a slot
-   ovr_act_a1              engine -> resolv A1        Override actions, at most one per index
-   act_rvalid/rdata_a2     resolv -> engine A2        Action read by a slot
-   cmd, cmd_resp           csr <-> engine   -         Doorbell command and its response; the command
-                                                      commits on the edge of its handshake
-   bounds_wr               csr -> range     -         Shadow bound write
-   chk_commit              engine -> range  -         Copy shadow bounds to active, high in the
-                                                      handshake cycle of Commit checkers
-   ======================  ===============  ========  =================================================
+   ======================  ================  ========  =================================================
+   Signal                  From -> to        Stage     Meaning
+   ======================  ================  ========  =================================================
+   sport_k1, dport_k1      front -> range    K1        Ports of the K1 key
+   src_hit_k1, dst_hit_k1  range -> front    K1        Combinational hits against the active bounds
+   k2_valid, k2_type,      front -> engine   K2        K2 lookup present, its type and stride vector
+   k2_strides                                          (IPv4 in the low bits, upper bits 0)
+   slot_req                engine -> front   -         Engine needs slots; front end forces bubbles
+   bank_mode               engine -> front   -         Mode of each bank after all commits
+   ctx_k3                  front -> top      K3        Lookup context; delayed in the top to R1 and P4
+   tbl_addr_k3, tbl_ren    front -> table    K3        Read word (0 to 15) and enable of every table
+   tbl_wr_k3               engine -> table   K3        Table write of a slot, one per bank
+   probe_k3                engine -> table   K3        Probe of a slot: probed table reads ``word``,
+                                                       every other table of the bank reads word 16
+   tbl_rdata_t1            table -> reduce   T1        Read data of every table
+   ctx_r1.search/mode      top -> reduce     R1        Bank searched by this lookup, bank mode
+   ovr_mask_r1, flush_r1   engine -> reduce  R1        Rows to mask, bank flush
+   probe_r1                engine -> reduce  R1        Probe of the slot at R1 (bank, mode, module, row)
+   tap_valid/bit_r2        reduce -> engine  R2        Probed bit, before masks and flush
+   mod_hit/row_p4          reduce -> resolv  P4        Lowest hit of each module
+   ctx_p4                  top -> resolv     P4        Lookup context
+   ovr_cand_p4             engine -> resolv  P4        Best override candidate index
+   act_op_g                engine -> resolv  G         Action write or read of a slot
+   ovr_act_a1              engine -> resolv  A1        Override actions, at most one per index
+   act_rvalid/rdata_a2     resolv -> engine  A2        Action read by a slot
+   cmd, cmd_resp           csr <-> engine    -         Doorbell command and its response; the command
+                                                       commits on the edge of its handshake
+   bounds_wr               csr -> range      -         Shadow bound write
+   chk_commit              engine -> range   -         Copy shadow bounds to active, high in the
+                                                       handshake cycle of Commit checkers
+   ======================  ================  ========  =================================================
 
 A slot is a pipeline position with no lookup. The engine sees one entering K3
 when ``k2_valid`` is low and attaches at most one operation to it: a table

@@ -83,16 +83,16 @@ bits are ignored.
 
 .. table:: Table 3. Key fields
 
-   ==================  =========
-   Field               Bits
-   ==================  =========
-   Source address      127:0
-   Destination address 255:128
-   Source port         271:256
-   Destination port    287:272
-   Protocol            295:288
-   Unused              319:296
-   ==================  =========
+   ====================  =========
+   Field                 Bits
+   ====================  =========
+   Source address        127:0
+   Destination address   255:128
+   Source port           271:256
+   Destination port      287:272
+   Protocol              295:288
+   Unused                319:296
+   ====================  =========
 
 5 Stride vector
 ===============
@@ -448,7 +448,7 @@ resource.
    Doorbell and a staging write                       Writes are taken one at a time in W-handshake order.
                                                       The doorbell uses the staging values of every write
                                                       taken before it and none taken after it.
-   Shadow-bound write and Commit checkers              Likewise by order. A shadow write after the commit
+   Shadow-bound write and Commit checkers             Likewise by order. A shadow write after the commit
                                                       reaches the active set only at the next commit.
    Read rule and a later command on the same index    The readback returns the rule as committed at the Read
                                                       doorbell, or ends SUPERSEDED (Section 10).

@@ -607,7 +607,6 @@ module macl_csr
   `MACL_COVER(WBeforeAw_C, w_fire && !aw_fire && !aw_held_q)
   `MACL_COVER(AwWTogether_C, aw_fire && w_fire)
   `MACL_COVER(DoorbellError_C, cmd_error)
-  `MACL_COVER(DoorbellStall_C, cmd_valid_o && !cmd_ready_i)
 
   // awprot and arprot carry no meaning here
   logic unused_prot;

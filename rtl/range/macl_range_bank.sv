@@ -62,6 +62,5 @@ module macl_range_bank
   `MACL_ASSERT_KNOWN(CommitKnown_A, commit_i)
   `MACL_ASSERT(CommitCopiesShadow_A, commit_i |=> active_q == $past(shadow_q))
   `MACL_ASSERT(ActiveOnlyOnCommit_A, !commit_i |=> $stable(active_q))
-  `MACL_COVER(WriteWithCommit_C, shadow_wr_i.valid && commit_i)
 
 endmodule

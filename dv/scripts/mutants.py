@@ -6,6 +6,7 @@
 # These are deliberate test bugs. Each is applied to a copy of the tree in
 # the build folder, never to the product.
 
+import concurrent.futures
 import os
 import re
 import shutil
@@ -14,9 +15,13 @@ import sys
 
 TABLE = "dv/mutants/mutants.tsv"
 TESTS = "dv/mutants/tests.txt"
+BUILD_TIMEOUT = 3600
+SIM_TIMEOUT = 900
+PROOF_TIMEOUT = 1800
 HEADER = "id\tfile\tline\told\tnew\ttest\n"
 CONTROL_UNITS = {"frontend", "update", "csr", "common"}
 SKIP_UNITS = {"pkg", "top", "include", "models", "lint"}
+SEED = "20261220"
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -35,8 +40,29 @@ def mutate(text):
     return None
 
 
+def file_candidates(path, first=1, last=None):
+    """Logic lines of one file, outside assertions and declarations."""
+    lines = []
+    depth = 0
+    for number, text in enumerate(open(path).read().split("\n"), 1):
+        stripped = text.strip()
+        if stripped == "// Assertions":
+            break
+        in_macro = depth > 0 or stripped.startswith("`")
+        depth = max(0, depth + text.count("(") - text.count(")")) if in_macro else 0
+        if in_macro or stripped.startswith("//") or "rst_ni" in text:
+            continue
+        if re.match(r"(logic|input|output|parameter|localparam|typedef|import)\b", stripped):
+            continue
+        if number < first or (last is not None and number > last):
+            continue
+        if mutate(text) is not None:
+            lines.append((path, number, text))
+    return lines
+
+
 def candidates(unit_class):
-    """Logic lines of the units of one class, outside assertions and declarations."""
+    """Logic lines of the units of one class."""
     lines = []
     for unit in sorted(os.listdir("rtl")):
         if unit in SKIP_UNITS or not os.path.isdir(os.path.join("rtl", unit)):
@@ -44,39 +70,30 @@ def candidates(unit_class):
         if ("control" if unit in CONTROL_UNITS else "data") != unit_class:
             continue
         for name in sorted(os.listdir(os.path.join("rtl", unit))):
-            if not name.endswith(".sv"):
-                continue
-            path = os.path.join("rtl", unit, name)
-            depth = 0
-            for number, text in enumerate(open(path).read().split("\n"), 1):
-                stripped = text.strip()
-                in_macro = depth > 0 or stripped.startswith("`")
-                depth = max(0, depth + text.count("(") - text.count(")")) if in_macro else 0
-                if in_macro or stripped.startswith("//") or "rst_ni" in text:
-                    continue
-                if re.match(r"(logic|input|output|parameter|localparam|typedef|import)\b", stripped):
-                    continue
-                if mutate(text) is not None:
-                    lines.append((path, number, text))
+            if name.endswith(".sv"):
+                lines += file_candidates(os.path.join("rtl", unit, name))
     return lines
 
 
-def draw(count, seed):
+def pick(pool, count, seed):
+    listing = "\n".join(f"{p}\t{n}" for p, n, _ in pool) + "\n"
+    picked = subprocess.run(
+        ["bash", "-c", f"shuf -n {count} --random-source=<(yes {seed})"],
+        input=listing, capture_output=True, text=True, check=True).stdout.split("\n")
+    index = {(p, str(n)): t for p, n, t in pool}
+    return [(p, n, index[(p, n)]) for p, n in (e.split("\t") for e in picked if e)]
+
+
+def draw(pools, count, seed):
+    """Append count rows from each pool, skipping lines already in the table."""
     tests = dict(line.split()[:2] for line in open(TESTS) if line.strip() and not line.startswith("#"))
     rows = open(TABLE).read().splitlines()[1:] if os.path.exists(TABLE) else []
     drawn = {(row.split("\t")[1], row.split("\t")[2]) for row in rows}
     next_id = max([int(row.split("\t")[0][1:]) for row in rows], default=0) + 1
     out = []
-    for unit_class in ("control", "data"):
-        pool = [c for c in candidates(unit_class) if (c[0], str(c[1])) not in drawn]
-        listing = "\n".join(f"{p}\t{n}" for p, n, _ in pool) + "\n"
-        picked = subprocess.run(
-            ["bash", "-c", f"shuf -n {count // 2} --random-source=<(yes {seed})"],
-            input=listing, capture_output=True, text=True, check=True).stdout.split("\n")
-        index = {(p, str(n)): t for p, n, t in pool}
-        for entry in filter(None, picked):
-            path, number = entry.split("\t")
-            text = index[(path, number)]
+    for pool in pools:
+        pool = [c for c in pool if (c[0], str(c[1])) not in drawn]
+        for path, number, text in pick(pool, count, seed):
             unit = path.split("/")[1]
             out.append(f"m{next_id}\t{path}\t{number}\t{text}\t{mutate(text)}\t{tests[unit]}\n")
             next_id += 1
@@ -84,6 +101,13 @@ def draw(count, seed):
         if not rows:
             table.write(HEADER)
         table.writelines(out)
+
+
+def file_pool(spec):
+    """path or path:first-last"""
+    path, _, span = spec.partition(":")
+    first, _, last = span.partition("-")
+    return file_candidates(path, int(first or 1), int(last) if last else None)
 
 
 def file_list(base, listing):
@@ -101,62 +125,141 @@ def file_list(base, listing):
     return files
 
 
-def run(build, only):
-    killed, survived = 0, 0
-    for row in open(TABLE).read().splitlines()[1:]:
-        ident, path, number, old, new, test = row.split("\t")
-        if only and not re.search(only, ident + " " + path):
-            continue
-        copy = os.path.join(build, ident)
-        shutil.rmtree(copy, ignore_errors=True)
-        os.makedirs(copy)
-        for item in ("rtl", "dv", "sw", "Makefile"):
-            (shutil.copytree if os.path.isdir(item) else shutil.copy)(item, os.path.join(copy, item))
-        lines = open(path).read().split("\n")
-        if lines[int(number) - 1] != old:
-            print(f"GONE {ident} {path}:{number}")
-            continue
-        lines[int(number) - 1] = new
-        open(os.path.join(copy, path), "w").write("\n".join(lines))
-        proof = os.path.join("dv/mutants/eqy", ident + ".eqy")
-        if os.path.exists(proof):
-            config = open(proof).read().replace("@ROOT@", os.getcwd())
-            config = config.replace("@GOLD@", os.path.abspath(path))
-            config = config.replace("@GATE@", os.path.abspath(os.path.join(copy, path)))
-            for tag, base in (("@GOLD_F@", os.getcwd()), ("@GATE_F@", os.path.abspath(copy))):
-                listing = os.path.join(copy, tag.strip("@").lower() + ".f")
-                open(listing, "w").write("\n".join(file_list(base, "rtl/macl.f")) + "\n")
-                config = config.replace(tag, os.path.abspath(listing))
-            open(os.path.join(copy, "proof.eqy"), "w").write(config)
-            proved = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=copy, capture_output=True).returncode == 0
-            print(f"{'EQUIVALENT' if proved else 'SURVIVED'} {ident} {path}:{number} eqy", flush=True)
-            killed, survived = killed + proved, survived + (not proved)
-            continue
-        if test.startswith("waived"):
-            print(f"WAIVED {ident} {path}:{number} {test}", flush=True)
-            continue
+def make(tree, build, *args, timeout=None):
+    command = ["make", "-C", tree, "--no-print-directory", f"BUILD={build}", *args]
+    return subprocess.run(command, capture_output=True, text=True, timeout=timeout)
+
+
+def simulate(tree, build, test, log):
+    """Run bench:test:seed in tree; return PASS, FAIL, TIMEOUT or NOBINARY."""
+    bench, name, seed = test.split(":")
+    top = make(tree, build, "-s", f"print-top-{bench}").stdout.strip()
+    binary = os.path.join(tree, build, "sim", bench, "V" + top)
+    if not os.access(binary, os.X_OK):
+        return "NOBINARY"
+    try:
+        result = subprocess.run(
+            [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+TEST={name}", f"+SEED={seed}"],
+            cwd=tree, capture_output=True, text=True, timeout=SIM_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT"
+    open(log, "w").write(result.stdout + result.stderr)
+    output = result.stdout + result.stderr
+    clean = not re.search(r"^TEST FAILED|%Error|Assertion failed", output, re.M)
+    passed = result.returncode == 0 and re.search(r"^TEST PASSED", output, re.M) and clean
+    return "PASS" if passed else "FAIL"
+
+
+def copy_tree(copy):
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for item in ("rtl", "dv", "sw", "Makefile"):
+        (shutil.copytree if os.path.isdir(item) else shutil.copy)(item, os.path.join(copy, item))
+
+
+def prove(row, copy):
+    """Run the row's eqy script on gold and the mutated copy."""
+    ident, path = row[0], row[1]
+    proof = row[5].split(":", 1)[1].strip()
+    config = open(proof).read().replace("@ROOT@", os.getcwd())
+    config = config.replace("@GOLD@", os.path.abspath(path))
+    config = config.replace("@GATE@", os.path.abspath(os.path.join(copy, path)))
+    for tag, base in (("@GOLD_F@", os.getcwd()), ("@GATE_F@", os.path.abspath(copy))):
+        listing = os.path.join(copy, tag.strip("@").lower() + ".f")
+        open(listing, "w").write("\n".join(file_list(base, "rtl/macl.f")) + "\n")
+        config = config.replace(tag, os.path.abspath(listing))
+    open(os.path.join(copy, "proof.eqy"), "w").write(config)
+    try:
+        proved = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=copy, capture_output=True,
+                                timeout=PROOF_TIMEOUT).returncode == 0
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT", "eqy"
+    return ("EQUIVALENT" if proved else "SURVIVED"), "eqy"
+
+
+def run_row(row, build, jobs, baseline):
+    """Apply one row to its own copy, build its bench and run its test."""
+    ident, path, number, old, new, test = row
+    if test.startswith("waived"):
+        return "WAIVED", test
+    lines = open(path).read().split("\n")
+    if len(lines) < int(number) or lines[int(number) - 1] != old:
+        return "GONE", "old text not at its line"
+    copy = os.path.join(build, ident)
+    copy_tree(copy)
+    lines[int(number) - 1] = new
+    open(os.path.join(copy, path), "w").write("\n".join(lines))
+    if test.startswith("eqy:"):
+        outcome = prove(row, copy)
+    elif baseline.get(test) != "PASS":
+        outcome = "NOBASE", f"{test} fails on the unmutated tree"
+    else:
         bench = test.split(":")[0]
-        make = ["make", "-C", copy, "--no-print-directory", "BUILD=build"]
-        if subprocess.run(make + [f"bench-{bench}"], capture_output=True).returncode != 0:
-            print(f"BROKEN {ident} (does not build)")
-            continue
-        result = subprocess.run(make + ["test", f"TESTS_FILTER=^{test}$"], capture_output=True, text=True)
-        if result.returncode != 0 and "\n0 passed, 1 failed" in result.stdout:
-            print(f"KILLED {ident} {path}:{number} {test}", flush=True)
-            killed += 1
+        try:
+            built = make(copy, "build", f"JOBS={jobs}", f"bench-{bench}", timeout=BUILD_TIMEOUT).returncode == 0
+        except subprocess.TimeoutExpired:
+            built = None
+        if built is None:
+            outcome = "TIMEOUT", "build"
+        elif not built:
+            outcome = "BROKEN", "does not build"
         else:
-            print(f"SURVIVED {ident} {path}:{number} {test}", flush=True)
-            survived += 1
-        shutil.rmtree(copy, ignore_errors=True)
-    print(f"{killed} passed, {survived} failed")
-    return survived == 0
+            result = simulate(copy, "build", test, os.path.join(build, ident + ".log"))
+            outcome = {"FAIL": "KILLED", "PASS": "SURVIVED"}.get(result, result), test
+    shutil.rmtree(copy, ignore_errors=True)
+    return outcome
+
+
+def run(tree_build, only, parallel, jobs):
+    build = os.path.abspath(os.path.join(tree_build, "mutants"))
+    rows = [row.split("\t") for row in open(TABLE).read().splitlines()[1:]]
+    rows = [row for row in rows if not only or re.search(only, row[0] + " " + row[1])]
+    os.makedirs(build, exist_ok=True)
+
+    # Each test must pass on the unmutated tree for a kill to count. Its
+    # benches are built in the tree's own build folder, where make test
+    # may have built them already.
+    tests = sorted({row[5] for row in rows if re.match(r"\w+:\w+:\d+$", row[5])})
+    benches = sorted({test.split(":")[0] for test in tests})
+    baseline = {}
+    if benches:
+        make(".", tree_build, f"JOBS={jobs * parallel}", *[f"bench-{bench}" for bench in benches])
+    with concurrent.futures.ThreadPoolExecutor(parallel * jobs) as pool:
+        runs = {test: pool.submit(simulate, ".", tree_build, test,
+                                  os.path.join(build, "base_" + test.replace(":", "_") + ".log"))
+                for test in tests}
+    for test in tests:
+        baseline[test] = runs[test].result()
+        print(f"BASELINE   {baseline[test]} {test}", flush=True)
+
+    counts = {}
+    with concurrent.futures.ThreadPoolExecutor(parallel) as pool:
+        futures = {pool.submit(run_row, row, build, jobs, baseline): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcome, detail = future.result()
+            counts[outcome] = counts.get(outcome, 0) + 1
+            print(f"{outcome:<10} {row[0]:<4} {row[1]}:{row[2]} {detail}", flush=True)
+
+    passed = counts.get("KILLED", 0) + counts.get("EQUIVALENT", 0)
+    failed = len(rows) - passed - counts.get("WAIVED", 0)
+    print(" ".join(f"{counts[k]} {k.lower()}" for k in sorted(counts)))
+    print(f"{passed} passed, {failed} failed")
+    return failed == 0
 
 
 if __name__ == "__main__":
     command = sys.argv[1] if len(sys.argv) > 1 else "run"
     if command == "draw":
-        draw(int(sys.argv[2]) if len(sys.argv) > 2 else 30, sys.argv[3] if len(sys.argv) > 3 else "20261220")
+        count = int(sys.argv[2]) if len(sys.argv) > 2 else 30
+        seed = sys.argv[3] if len(sys.argv) > 3 else SEED
+        draw([candidates("control"), candidates("data")], count // 2, seed)
+    elif command == "draw-files":
+        count, seed = int(sys.argv[2]), sys.argv[3]
+        draw([file_pool(spec) for spec in sys.argv[4:]], count, seed)
     elif command == "run":
-        sys.exit(0 if run(os.environ.get("BUILD", "build") + "/mutants", os.environ.get("ONLY", "")) else 1)
+        parallel = int(os.environ.get("PARALLEL", "4"))
+        jobs = max(1, int(os.environ.get("JOBS", os.cpu_count())) // parallel)
+        sys.exit(0 if run(os.environ.get("BUILD", "build"), os.environ.get("ONLY", ""), parallel, jobs) else 1)
     else:
-        sys.exit("usage: mutants.py draw [count] [seed] | run")
+        sys.exit("usage: mutants.py draw [count] [seed] | draw-files count seed path[:first-last]... | run")

@@ -18,6 +18,7 @@ TESTS = "dv/mutants/tests.txt"
 BUILD_TIMEOUT = 3600
 SIM_TIMEOUT = 900
 PROOF_TIMEOUT = 1800
+FULL_SIZE = {"top", "upd"}
 HEADER = "id\tfile\tline\told\tnew\ttest\n"
 CONTROL_UNITS = {"frontend", "update", "csr", "common"}
 SKIP_UNITS = {"pkg", "top", "include", "models", "lint"}
@@ -177,7 +178,7 @@ def prove(row, copy):
     return ("EQUIVALENT" if proved else "SURVIVED"), "eqy"
 
 
-def run_row(row, build, jobs, baseline):
+def run_row(row, build, jobs):
     """Apply one row to its own copy, build its bench and run its test."""
     ident, path, number, old, new, test = row
     if test.startswith("waived"):
@@ -191,8 +192,6 @@ def run_row(row, build, jobs, baseline):
     open(os.path.join(copy, path), "w").write("\n".join(lines))
     if test.startswith("eqy:"):
         outcome = prove(row, copy)
-    elif baseline.get(test) != "PASS":
-        outcome = "NOBASE", f"{test} fails on the unmutated tree"
     else:
         bench = test.split(":")[0]
         try:
@@ -210,34 +209,42 @@ def run_row(row, build, jobs, baseline):
     return outcome
 
 
+def check_bench(bench, tests, tree_build, build, jobs):
+    """Build one bench in the tree's own build folder and run its tests there."""
+    make(".", tree_build, f"JOBS={jobs}", f"bench-{bench}")
+    return {test: simulate(".", tree_build, test, os.path.join(build, "base_" + test.replace(":", "_") + ".log"))
+            for test in tests}
+
+
 def run(tree_build, only, parallel, jobs):
     build = os.path.abspath(os.path.join(tree_build, "mutants"))
     rows = [row.split("\t") for row in open(TABLE).read().splitlines()[1:]]
     rows = [row for row in rows if not only or re.search(only, row[0] + " " + row[1])]
     os.makedirs(build, exist_ok=True)
 
-    # Each test must pass on the unmutated tree for a kill to count. Its
-    # benches are built in the tree's own build folder, where make test
-    # may have built them already.
+    # Every test must pass on the unmutated tree for a kill to count. Its
+    # bench is built in the tree's own build folder, where make test may
+    # have built it already, alongside the first rows.
     tests = sorted({row[5] for row in rows if re.match(r"\w+:\w+:\d+$", row[5])})
     benches = sorted({test.split(":")[0] for test in tests})
-    baseline = {}
-    if benches:
-        make(".", tree_build, f"JOBS={jobs * parallel}", *[f"bench-{bench}" for bench in benches])
-    with concurrent.futures.ThreadPoolExecutor(parallel * jobs) as pool:
-        runs = {test: pool.submit(simulate, ".", tree_build, test,
-                                  os.path.join(build, "base_" + test.replace(":", "_") + ".log"))
-                for test in tests}
-    for test in tests:
-        baseline[test] = runs[test].result()
-        print(f"BASELINE   {baseline[test]} {test}", flush=True)
-
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(parallel) as pool:
-        futures = {pool.submit(run_row, row, build, jobs, baseline): row for row in rows}
+        checks = {bench: pool.submit(check_bench, bench, [t for t in tests if t.startswith(bench + ":")],
+                                     tree_build, build, jobs)
+                  for bench in benches}
+        # rows on full-size benches take longest and start first
+        ordered = sorted(rows, key=lambda row: row[5].split(":")[0] not in FULL_SIZE)
+        futures = {pool.submit(run_row, row, build, jobs): row for row in ordered}
+        baseline = {}
+        for bench in benches:
+            baseline.update(checks[bench].result())
+        for test in tests:
+            print(f"BASELINE   {baseline[test]} {test}", flush=True)
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             outcome, detail = future.result()
+            if outcome in ("KILLED", "SURVIVED") and baseline.get(row[5]) != "PASS":
+                outcome, detail = "NOBASE", f"{row[5]} fails on the unmutated tree"
             counts[outcome] = counts.get(outcome, 0) + 1
             print(f"{outcome:<10} {row[0]:<4} {row[1]}:{row[2]} {detail}", flush=True)
 

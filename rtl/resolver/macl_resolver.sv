@@ -261,6 +261,11 @@ module macl_resolver
                ctx_p4_i.valid && ovr_cand_p4_i.valid |-> {1'b0, ovr_cand_p4_i.index} < IndexLimit)
   `MACL_ASSERT(OvrActUnique_A, ctx_a1_q.valid && hit_a1_q |-> $onehot0(ovr_match_a1))
 
+  // Hit flags ride with a lookup
+  `MACL_ASSERT(HitNeedsLookupG_A, hit_g_q |-> ctx_g_q.valid)
+  `MACL_ASSERT(HitNeedsLookupA1_A, hit_a1_q |-> ctx_a1_q.valid)
+  `MACL_ASSERT(HitNeedsLookupA2_A, hit_a2_q |-> ctx_a2_q.valid)
+
   // Module results
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_module_check
     `MACL_ASSERT(V6Module1Quiet_A,

@@ -190,7 +190,13 @@ def run_row(row, build, jobs):
     copy_tree(copy)
     lines[int(number) - 1] = new
     open(os.path.join(copy, path), "w").write("\n".join(lines))
-    if test.startswith("eqy:"):
+
+    # The copy must also pass the front end of lint and synthesis
+    slang = subprocess.run(["slang", "-q", "--top", "macl_top", "-f", "rtl/macl.f"], cwd=copy,
+                           capture_output=True, text=True)
+    if slang.returncode != 0:
+        outcome = "BROKEN", "slang rejects it"
+    elif test.startswith("eqy:"):
         outcome = prove(row, copy)
     else:
         bench = test.split(":")[0]

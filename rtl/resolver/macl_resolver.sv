@@ -266,6 +266,9 @@ module macl_resolver
   `MACL_ASSERT(HitNeedsLookupA1_A, hit_a1_q |-> ctx_a1_q.valid)
   `MACL_ASSERT(HitNeedsLookupA2_A, hit_a2_q |-> ctx_a2_q.valid)
 
+  // Action read data only answers a read of a slot
+  `MACL_ASSERT(ReadAnswersRequest_A, read_a2_q |-> $past(act_op_g_i.read, 2))
+
   // Module results
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_module_check
     `MACL_ASSERT(V6Module1Quiet_A,

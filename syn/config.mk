@@ -19,6 +19,16 @@ RTL_LIST                  ?= $(PROJECT_ROOT)/rtl/macl.f
 rtl_files = $(foreach entry,$(shell sed -e 's|^-f *|@|' -e '/^+/d' -e '/^\/\//d' $(1)),$(if \
               $(filter @%,$(entry)),$(call rtl_files,$(PROJECT_ROOT)/$(patsubst @%,%,$(entry))),$(PROJECT_ROOT)/$(entry)))
 
+# SIZE=layout is the reduced build that make pnr places and routes. The
+# smallest stride counts the design accepts keep every unit, and 256 rules per
+# module keep each table above 4,096 bits, so the tables still map to macros.
+SIZE                      ?= full
+ifeq ($(SIZE),layout)
+export VERILOG_TOP_PARAMS  = RulesPerModule 256 V4Strides 3 V6Strides 6
+else ifneq ($(SIZE),full)
+$(error SIZE must be full or layout)
+endif
+
 export VERILOG_FILES       = $(call rtl_files,$(RTL_LIST))
 export VERILOG_INCLUDE_DIRS = $(PROJECT_ROOT)/rtl/include
 export SDC_FILE            = $(PROJECT_ROOT)/syn/constraint.sdc

@@ -1,6 +1,6 @@
 # ============================================================================
 # sta.tcl
-# Pre-placement setup timing of the synthesized netlist
+# Pre-placement setup and hold of the synthesized netlist
 # ============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
@@ -45,23 +45,31 @@ puts $summary [format "%-24s %12.1f" "macro area (um^2)" $macro_area]
 close $summary
 
 # ----------------------------------------------------------------------------
-# Setup at the slow corner
+# Setup at the slow corner, hold at the fast corner
 # ----------------------------------------------------------------------------
-report_worst_slack -max > $reports/timing_wns.rpt
-report_wns -max >> $reports/timing_wns.rpt
-report_tns -max >> $reports/timing_wns.rpt
+set wns [open $reports/timing_wns.rpt w]
+foreach {check path_delay corner} {setup max WC hold min BC} {
+  set violators [llength [find_timing_paths -path_delay $path_delay -scenes $corner \
+    -group_path_count 1000000 -endpoint_path_count 1 -slack_max -1e-6]]
+  puts $wns [format "%-5s %-2s worst %9.1f  tns %11.1f  violators %6d" $check $corner \
+    [sta::worst_slack -scene $corner -$path_delay] \
+    [sta::total_negative_slack -scene $corner -$path_delay] $violators]
+}
+close $wns
 
-report_checks -path_delay max -group_path_count $path_limit -endpoint_path_count 1 \
+report_checks -path_delay max -scenes WC -group_path_count $path_limit -endpoint_path_count 1 \
   -format end > $reports/timing_endpoints.rpt
-report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+report_checks -path_delay max -scenes WC -group_path_count 20 -endpoint_path_count 1 \
   -fields {fanout cap slew} -digits 1 > $reports/timing_paths.rpt
+report_checks -path_delay min -scenes BC -group_path_count 20 -endpoint_path_count 1 \
+  -fields {fanout cap slew} -digits 1 > $reports/timing_hold.rpt
 
 # One line per endpoint: slack, logic levels, largest fanout, arrival,
 # startpoint and endpoint. ABC buffers only the nets it maps, so a register
 # that drives macro pins directly keeps its full fanout until placement.
 set table [open $reports/timing_levels.rpt w]
 puts $table [format "%9s %6s %6s %9s  %s" slack levels fanout arrival "startpoint -> endpoint"]
-foreach path_end [find_timing_paths -path_delay max -group_path_count $path_limit \
+foreach path_end [find_timing_paths -path_delay max -scenes WC -group_path_count $path_limit \
                     -endpoint_path_count 1 -sort_by_slack] {
   set points [get_property $path_end points]
   set levels 0
@@ -72,7 +80,7 @@ foreach path_end [find_timing_paths -path_delay max -group_path_count $path_limi
       continue
     }
     if {[$pin is_driver]} {
-      set loads [llength [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction==input"]]
+      set loads [llength [get_pins -quiet -of_objects [get_nets -quiet -of_objects $pin] -filter "direction==input"]]
       set fanout [expr {max($fanout, $loads)}]
     }
     if {![$pin is_top_level_port]} {

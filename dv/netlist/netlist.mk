@@ -13,6 +13,7 @@ NETLIST_SEED   ?= 41
 
 CELL_DIR       := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS     = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
+FLOP_MODELS    := $(wildcard dv/netlist/DFF*_ASAP7_75t_R.v)
 MACRO_MODELS   := rtl/models/fakeregfile_64x64.sv rtl/models/fakeram7_2048x39.sv
 GATE_TOP       := $(BUILD)/netlist/macl_top.v
 
@@ -37,11 +38,14 @@ $(GATE_TOP): $(NETLIST) syn/config.mk
 # ----------------------------------------------------------------------------
 # Update bench on the netlist (Verilator)
 # ----------------------------------------------------------------------------
-# The cell models carry specify blocks and 1ns/10ps time units.
+# The platform's flop models are replaced by plain ones, because Verilator
+# does not build their UDP tables at this size. The cell models carry specify
+# blocks and 1ns/10ps time units.
 BENCHES   += gate
 gate_TOP  := tb_update
 gate_SRCS  = +define+MACL_NETLIST rtl/pkg/macl_pkg.sv rtl/update/macl_update_pkg.sv \
-             $(MACRO_MODELS) $(CELL_MODELS) $(GATE_TOP) $(UPD_TB) $(abspath $(UPD_C)) \
+             $(MACRO_MODELS) $(foreach model,$(CELL_MODELS),$(if $(findstring _SEQ_,$(model)),,$(model))) $(FLOP_MODELS) \
+             $(GATE_TOP) $(UPD_TB) $(abspath $(UPD_C)) \
              -CFLAGS -I$(abspath sw) -CFLAGS -I$(abspath dv/model)
 gate_FLAGS = +incdir+rtl/include $(LAYOUT_G) -Wno-SPECIFYIGN -Wno-MULTIDRIVEN \
              --timescale 1ns/1ps --output-split-cfuncs 5000

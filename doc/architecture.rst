@@ -227,3 +227,39 @@ bits. The macro simulation models in ``rtl/models`` are written to the
 Liberty pin lists: writes overwrite under a bit mask, a read of the word
 being written returns X, and reads are registered. The result buffer, queue,
 bounds and readback registers are flip-flops.
+
+9 Layout build
+==============
+
+The shipped build has 219,439 standard cells and 2,690 macros after
+synthesis, beyond what the flow can place and route here. ``make pnr`` lays
+out a reduced build from the same configuration and constraints, selected
+with ``SIZE=layout``. Table 5 gives its parameters.
+
+.. table:: Table 5. Layout build parameters
+
+   ==============  =======  =======  ================================================
+   Parameter       Shipped  Layout   Reason
+   ==============  =======  =======  ================================================
+   RulesPerModule  1,024    256      Smallest count whose tables still exceed 4,096
+                                     bits, so they map to fakeregfile_64x64 macros
+   V4Strides       34       3        Smallest stride count the design accepts
+   V6Strides       82       6        Twice V4Strides, as the design requires
+   ==============  =======  =======  ================================================
+
+Every unit and both macro kinds are kept, with 64 fakeregfile_64x64 and one
+fakeram7_2048x39 macros and 64,527 standard cells after synthesis. The range
+checker bank, control registers, match-vector reduction, update engine and
+result buffer do not scale with these parameters, and together they already
+exceed 40,000 cells, so no reduced build that keeps every unit is smaller.
+
+At three IPv4 strides the checker hit bits are not part of the searched key.
+The hit outputs of ``macl_range_bank`` then have no load. Its bound registers
+and compare logic are kept in its own hierarchy and are placed and routed, but
+the K1 to K2 compare path is not timed in this build.
+
+Port delays are budgets at the registers. They refer to a virtual clock that
+arrives 400 ps after ``clk_i``, within the 400 to 650 ps that the register
+clock tree of the layout build takes, and the integrating design is expected
+to balance its own tree to that delay. Before clock tree synthesis the same 400 ps is the ideal latency of the
+core clock, so the port budgets are the same at every stage.

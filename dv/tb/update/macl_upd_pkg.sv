@@ -846,6 +846,24 @@ package macl_upd_pkg;
     longint            watch_w          [$];
     longint            watch_sensitive;
 
+    // DEFAULT_ACTION writes still visible to a key in flight, oldest first
+    longint            default_w        [$];
+    longint            default_b        [$];
+    macl_upd_word_t    default_value    [$];
+    macl_upd_word_t    default_base;
+    longint            default_misses;
+    longint            default_open;
+    longint            default_early;
+
+    // keys racing a Write rule that is not yet written back
+    int                race_index;
+    longint            race_from             = -1;
+    longint            race_to               = -1;
+    chandle            race_pre;
+    chandle            race_post;
+    longint            race_beat;
+    longint            race_lost;
+
     macl_upd_addr_t    off_doorbell;
     macl_upd_addr_t    off_default;
     macl_upd_addrs_t   off_staging;
@@ -878,6 +896,11 @@ package macl_upd_pkg;
       b_late           = 0;
       directed_checked = 0;
       watch_sensitive  = 0;
+      default_misses   = 0;
+      default_open     = 0;
+      default_early    = 0;
+      race_beat        = 0;
+      race_lost        = 0;
     endfunction
 
     // Counts keys accepted 300 to 2,300 cycles after the W handshake whose
@@ -930,6 +953,11 @@ package macl_upd_pkg;
 
     function void on_reset();
       unwatch();
+      race_end();
+      default_w.delete();
+      default_b.delete();
+      default_value.delete();
+      default_base = '0;
       pending.delete();
       held.delete();
       tl.reset();
@@ -958,7 +986,7 @@ package macl_upd_pkg;
       return v;
     endfunction
 
-    function void apply_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
+    function void apply_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, longint now);
       chandle now_state;
 
       now_state = tl.last();
@@ -978,7 +1006,9 @@ package macl_upd_pkg;
         end
       end
       if (addr == off_default) begin
-        tl.set_default_action(merge(macl_model_default_action(now_state), data, strb));
+        default_w.push_back(w_edge);
+        default_b.push_back(now);
+        default_value.push_back(merge(default_now(), data, strb));
       end
     endfunction
 
@@ -1031,7 +1061,7 @@ package macl_upd_pkg;
               refusals++;
             end
           end else if (resp == RESP_OKAY) begin
-            apply_write(aw_addr, w_data, w_strb);
+            apply_write(aw_addr, w_data, w_strb, now);
           end
           have_aw = 0;
           have_w  = 0;
@@ -1043,10 +1073,101 @@ package macl_upd_pkg;
     // ------------------------------------------------------------------------
     // Keys and results
     // ------------------------------------------------------------------------
-    // A result may see a doorbell whose W came by the edge after its key and
-    // whose response is still out; it waits until the response is known.
+    // A result may see a doorbell whose W came by the edge after its key, or
+    // a DEFAULT_ACTION write whose W came fewer than 16 edges after it. It
+    // waits until the response of that write is known.
     function bit resolvable(longint at_edge);
-      return !(have_w && w_edge <= at_edge + 1);
+      return !(have_w && w_edge < at_edge + LATENCY);
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Default action window
+    // ------------------------------------------------------------------------
+    function macl_upd_word_t default_now();
+      return default_value.size() > 0 ? default_value[default_value.size()-1] : default_base;
+    endfunction
+
+    function macl_upd_word_t default_of(int k);
+      return k < 0 ? default_base : default_value[k];
+    endfunction
+
+    // A key accepted 16 or more edges before the W handshake of a write sees
+    // the value before it, a key accepted after its B handshake the value
+    // after it. The model states take the admissible value that the result
+    // carries, or the oldest one, before the result is checked.
+    function void default_for(macl_pending_t p, macl_result_t got);
+      int             lo;
+      int             hi;
+      macl_upd_word_t value;
+
+      lo = -1;
+      hi = -1;
+      foreach (default_w[i]) begin
+        if (default_b[i] < p.at_edge) lo = i;
+        if (default_w[i] < p.at_edge + LATENCY) hi = i;
+      end
+      value = default_of(lo);
+      if (!got.hit) begin
+        default_misses++;
+        if (hi > lo) default_open++;
+        for (int k = lo + 1; k <= hi; k++) begin
+          if (got.action === default_of(k)) begin
+            value = default_of(k);
+            default_early++;
+            break;
+          end
+        end
+      end
+      tl.set_default_action(value);
+    endfunction
+
+    // Writes that every key still to be checked sees are folded into the base
+    function void default_prune(longint first_edge);
+      while (default_b.size() > 0 && default_b[0] < first_edge) begin
+        default_base = default_value.pop_front();
+        void'(default_w.pop_front());
+        void'(default_b.pop_front());
+      end
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Override candidate against table hits
+    // ------------------------------------------------------------------------
+    // Keys accepted in [from, to) are served by the override of a Write rule
+    // at index, whose tables are not yet written. pre and post are the
+    // states without and with the command.
+    function void race_start(int index, chandle pre, chandle post, longint from, longint to);
+      race_end();
+      race_index = index;
+      race_pre   = macl_model_copy(pre);
+      race_post  = macl_model_copy(post);
+      race_from  = from;
+      race_to    = to;
+    endfunction
+
+    function void race_end();
+      if (race_from < 0) return;
+      macl_model_free(race_pre);
+      macl_model_free(race_post);
+      race_from = -1;
+    endfunction
+
+    // The candidate beats a table hit at a higher index, or loses to one at
+    // a lower index while it matches too
+    function void race_count(macl_pending_t p, macl_result_t got);
+      int          hit_pre;
+      int          index_pre;
+      int unsigned action_pre;
+
+      if (race_from < 0 || p.at_edge < race_from || p.at_edge >= race_to || !got.hit) return;
+      if (macl_model_rule_matches(
+              race_post, race_index, p.item.data, int'(p.item.ktype)
+          ) == 0) begin
+        return;
+      end
+      hit_pre = macl_model_lookup(race_pre, p.item.data, int'(p.item.ktype), index_pre, action_pre);
+      if (int'(got.index) == race_index && hit_pre != 0 && index_pre > race_index) race_beat++;
+      if (int'(got.index) < race_index) race_lost++;
     endfunction
 
     // Prefix of commands whose W handshake is 300 or more cycles old
@@ -1192,10 +1313,13 @@ package macl_upd_pkg;
         if (!resolvable(pending[0].at_edge)) break;
         p = pending.pop_front();
         h = held.pop_front();
+        default_for(p, h.got);
         check(p, h, h.at_edge);
+        race_count(p, h.got);
       end
 
       first_edge = (pending.size() > 0) ? pending[0].at_edge : now;
+      default_prune(first_edge);
       floor_k = tl.min_seen(first_edge);
       if (floor_k < lower_k) floor_k = lower_k;
       tl.prune(floor_k);
@@ -1261,6 +1385,11 @@ package macl_upd_pkg;
           name, checked, hits, errors, (checked > 0) ? latency_min : 0, latency_max,
           strict_checked - strict_failed, strict_checked, early_seen, commits,
           (commits > 0) ? commit_min : 0, commit_max, refusals, directed_checked);
+      if (default_misses > 0) begin
+        $display(
+            "[%s] default action: %0d misses, %0d inside a write window, %0d of them with the new value",
+            name, default_misses, default_open, default_early);
+      end
     endfunction
   endclass
 

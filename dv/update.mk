@@ -19,10 +19,16 @@ upd_SRCS   = -f rtl/macl.f $(UPD_TB) $(abspath $(UPD_C)) \
 upd_FLAGS :=
 upd_DEPS  := $(UPD_TB) $(UPD_C) dv/model/macl_model.h sw/macl_regs.h
 
+# A netlist run compiles these sources, without the backdoor and the bound
+# checkers, with +define+MACL_NETLIST and the netlist's size as -G
+# parameters, and runs +TEST=netlist only.
+UPD_NETLIST_TB := $(filter-out dv/tb/macl_tb_backdoor.sv,$(UPD_TB))
+
 UPD_TESTS := regmap:1 saturate:2 burst4:3 read_v6_write:4 mixed_catchall:5 \
              random_gaps:6 random_gaps:16 commit_shadow:7 read_twice:8 \
              bank_switch:9 errors:10 readback_fields:11 delete_action:12 \
              read_mode_write:13 read_supersede:14 reset_mid:15 irq:17 \
-             reset_ready:18
+             reset_ready:18 default_action:19 netlist:20 override_race:21 \
+             staging_race:22 mode_queued:23 bubbles:24
 
 TESTS += $(addprefix upd:,$(UPD_TESTS))

@@ -46,10 +46,14 @@ module tb_update #(
   // --------------------------------------------------------------------------
   // Design
   // --------------------------------------------------------------------------
+  // A synthesized netlist has its size built in and no internal names, so
+  // the bench parameters must match it and the backdoor is left out.
   macl_top #(
+`ifndef MACL_NETLIST
       .RulesPerModule(RulesPerModule),
       .V4Strides     (V4Strides),
       .V6Strides     (V6Strides)
+`endif
   ) dut (
       .clk_i          (clk_i),
       .rst_ni         (tb_if.rst_ni),
@@ -89,7 +93,14 @@ module tb_update #(
       .irq_o          (tb_if.irq_o)
   );
 
-  macl_tb_backdoor #(.RulesPerModule(RulesPerModule)) u_backdoor (.clk_i(clk_i));
+`ifndef MACL_NETLIST
+  macl_tb_backdoor #(
+      .RulesPerModule(RulesPerModule),
+      .V6Strides     (V6Strides)
+  ) u_backdoor (
+      .clk_i(clk_i)
+  );
+`endif
 
   // --------------------------------------------------------------------------
   // Slave-side AXI rules
@@ -156,6 +167,17 @@ module tb_update #(
         tb_if.key_valid_i === 1'b1 && tb_if.key_ready_o === 1'b1) begin
       first_accept_edge = longint'(tb_if.cycle);
       accept_watch_from = -1;
+    end
+  end
+
+  // Forced bubbles: key offered, intake closed, credits free
+  bit     bubble_watch;
+  longint bubble_edge  [$];
+
+  always @(posedge clk_i) begin
+    if (bubble_watch && tb_if.rst_ni === 1'b1 && tb_if.key_valid_i === 1'b1 &&
+        tb_if.key_ready_o !== 1'b1) begin
+      bubble_edge.push_back(longint'(tb_if.cycle));
     end
   end
 
@@ -304,7 +326,11 @@ module tb_update #(
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (banks[b]) env.comp.build_bank(env.rs, b, rng);
     end
+`ifdef MACL_NETLIST
+    fail("backdoor preload in a netlist build");
+`else
     u_backdoor.load_tables(env.comp, banks);
+`endif
 
     for (int i = 0; i < int'(NumRules); i++) begin
       actions[i] = env.rs.rule.exists(i) ? env.rs.rule[i].action : rng.next32();
@@ -313,14 +339,17 @@ module tb_update #(
         usb.backdoor_rule(i, env.rs.rule.exists(i) ? env.rs.rule[i] : '0, env.rs.rule.exists(i));
       end
     end
+`ifndef MACL_NETLIST
     u_backdoor.load_actions(actions, banks);
+`endif
     env.rs.refresh();
     repeat (2) @(posedge clk_i);
     feeding = was_feeding;
   endtask
 
   // Bank modes, checkers and a full rule set, preloaded
-  task automatic setup_full(macl_mode_e mode0, macl_mode_e mode1, int unsigned fill_percent = 100);
+  task automatic setup_full(macl_mode_e mode0, macl_mode_e mode1, int unsigned fill_percent = 100,
+                            bit exact_proto = 0);
     macl_upd_db_t db;
     macl_mode_e   mode[NUM_BANKS];
 
@@ -333,8 +362,15 @@ module tb_update #(
     regs.load_bounds(env.rs.bounds);
     regs.wait_idle();
     for (int i = 0; i < int'(NumRules); i++) begin
+      macl_rule_t r;
+
       if (!env.rs.usable(i) || !rng.chance(fill_percent)) continue;
-      env.rs.add(i, env.rgen.gen_rule(env.rs.type_of(i)));
+      r = env.rgen.gen_rule(env.rs.type_of(i));
+      if (exact_proto) begin
+        r.proto_value = rng.chance(50) ? 8'd6 : 8'd17;
+        r.proto_mask  = '1;
+      end
+      env.rs.add(i, r);
     end
     env.rs.refresh();
     preload(2'b11);
@@ -561,8 +597,8 @@ module tb_update #(
     check_eq("ID", value, reg_const("ID_VALUE"));
     regs.read_named("CONFIG", value);
     check_eq("CONFIG.LOG2_RULES", reg_field("CONFIG.LOG2_RULES", value), $clog2(RulesPerModule));
-    check_eq("CONFIG.V4_STRIDES", reg_field("CONFIG.V4_STRIDES", value), V4_STRIDES);
-    check_eq("CONFIG.V6_STRIDES", reg_field("CONFIG.V6_STRIDES", value), V6_STRIDES);
+    check_eq("CONFIG.V4_STRIDES", reg_field("CONFIG.V4_STRIDES", value), V4Strides);
+    check_eq("CONFIG.V6_STRIDES", reg_field("CONFIG.V6_STRIDES", value), V6Strides);
     check_eq("CONFIG.QUEUE_DEPTH", reg_field("CONFIG.QUEUE_DEPTH", value), QUEUE_DEPTH);
     check_eq("CONFIG.BUBBLE_SPACING", reg_field("CONFIG.BUBBLE_SPACING", value), BUBBLE_SPACING);
 
@@ -1940,6 +1976,436 @@ module tb_update #(
     regs.write_named("IRQ_ENABLE", 0);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Default action written under traffic
+  // --------------------------------------------------------------------------
+  // Key of the given type that misses every rule of the newest state
+  task automatic miss_key(macl_mode_e ktype, output macl_key_item_t item);
+    macl_key_t   key;
+    int          index;
+    int unsigned action;
+
+    for (int tries = 0; tries < 200; tries++) begin
+      item      = env.kgen.random_key(ktype);
+      key       = item.data;
+      key.proto = 8'(18 + rng.below(200));
+      item.data = key;
+      if (macl_model_lookup(env.tl.last(), item.data, int'(ktype), index, action) == 0) return;
+    end
+    fail("no key found that misses every rule");
+  endtask
+
+  task automatic test_default_action();
+    macl_timeline          spare_tl;
+    macl_scoreboard        spare;
+    macl_key_item_t        item;
+    bit             [31:0] current;
+    bit             [31:0] previous;
+    bit             [31:0] value;
+    bit             [ 3:0] strb;
+    int                    writes;
+    longint                accepted_last;
+
+    // every rule names its protocol, so keys of other protocols miss
+    setup_full(MODE_IPV4, MODE_IPV6, 60, 1);
+    regs.read_named("DEFAULT_ACTION", current);
+    env.kgen.hit_percent = 60;
+    focus_percent = 0;
+
+    // The environment scoreboard takes the default action as fixed, so the
+    // results go to the update scoreboard alone, which knows the window.
+    spare_tl = new(RulesPerModule);
+    spare = new(spare_tl);
+    spare.max_report = 0;
+    env.drv.sb = spare;
+    env.mon.sb = spare;
+
+    // writes at random spacing, saturating and random keys of both types
+    writes = 0;
+    for (int phase = 0; phase < 8; phase++) begin
+      traffic((phase % 2 == 0) ? 100 : 30 + rng.below(60), 50, (phase % 4 == 3) ? 70 : 100);
+      cycles(40);
+      for (int i = 0; i < 12; i++) begin
+        value = rng.next32();
+        strb  = (i % 4 == 3) ? 4'(rng.next32()) : 4'hF;
+        regs.write_reg(reg_addr("DEFAULT_ACTION"), value, RESP_OKAY, macl_upd_order_e'(rng.below(4
+                       )), strb);
+        for (int b = 0; b < 4; b++) if (strb[b]) current[8*b+:8] = value[8*b+:8];
+        writes++;
+        cycles(rng.chance(40) ? 0 : rng.below(60));
+      end
+    end
+    regs.read_named("DEFAULT_ACTION", value);
+    check_eq("DEFAULT_ACTION after the writes", value, current);
+
+    // Results stalled across a write. Every stalled key was accepted 16 or
+    // more cycles before the W handshake, so the first result taken after
+    // the write is a miss with the old value.
+    for (int n = 0; n < 4; n++) begin
+      macl_mode_e ktype;
+
+      ktype = macl_mode_e'(n % 2);
+      drain();
+      env.mon.hold_low = 1;
+      cycles(2);
+      for (int i = 0; i < int'(RESULT_DEPTH) + 4; i++) begin
+        miss_key(ktype, item);
+        env.drv.push(item);
+      end
+      cycles(40 + rng.below(40));
+      accepted_last = env.drv.last_accept_edge;
+      check(tb_if.key_ready_o === 1'b0, "intake still open with every credit taken");
+      previous = current;
+      current  = rng.next32();
+      regs.write_named("DEFAULT_ACTION", current);
+      check(regs.last_w_edge >= accepted_last + LATENCY, "stalled key accepted inside the window");
+      env.mon.hold_low = 0;
+      do @(posedge clk_i); while (!(tb_if.res_valid_o === 1'b1 && tb_if.res_ready_i === 1'b1));
+      check(tb_if.res_hit_o === 1'b0 && tb_if.res_action_o === previous, $sformatf(
+            "first result after a write with results stalled: hit %b action %h, expected a miss with %h (new value %h)",
+            tb_if.res_hit_o,
+            tb_if.res_action_o,
+            previous,
+            current
+            ));
+    end
+    drain();
+
+    $display(
+        "[%s] %0d DEFAULT_ACTION writes under traffic, %0d misses checked, %0d inside a window (%0d with the new value), 4 stalled writes",
+        test_name, writes, usb.default_misses, usb.default_open, usb.default_early);
+    check(usb.default_misses >= 500, "too few misses");
+    check(usb.default_open >= 20, "too few misses inside a write window");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Front-door sequence, also run on the synthesized netlist
+  // --------------------------------------------------------------------------
+  // Fields in strides that the build does not search become wildcards, so
+  // the model's match over the whole key equals the block's.
+  function automatic macl_rule_t fit_strides(macl_rule_t r, macl_mode_e mode);
+    int limit;
+    int off   [7];
+    int addr_w;
+
+    limit = int'(STRIDE_W) * int'((mode == MODE_IPV6) ? V6Strides : V4Strides);
+    macl_rule_compiler::offsets(mode, off, addr_w);
+    for (int i = 0; i < addr_w; i++) begin
+      if (off[0] + i >= limit) r.src_mask[i] = 1'b0;
+      if (off[1] + i >= limit) r.dst_mask[i] = 1'b0;
+    end
+    for (int i = 0; i < int'(PORT_W); i++) begin
+      if (off[2] + i >= limit) r.sport_mask[i] = 1'b0;
+      if (off[3] + i >= limit) r.dport_mask[i] = 1'b0;
+    end
+    for (int i = 0; i < int'(PROTO_W); i++) if (off[4] + i >= limit) r.proto_mask[i] = 1'b0;
+    if (r.sport_use_checker && off[5] + int'(r.sport_checker) >= limit) begin
+      r.sport_use_checker = 1'b0;
+      r.sport_mask        = '0;
+    end
+    if (r.dport_use_checker && off[6] + int'(r.dport_checker) >= limit) begin
+      r.dport_use_checker = 1'b0;
+      r.dport_mask        = '0;
+    end
+    return r;
+  endfunction
+
+  task automatic test_netlist();
+    macl_upd_db_t        db;
+    macl_rule_t          r;
+    bit           [31:0] value;
+    longint              start;
+    longint              hits_before;
+    int                  rows;
+    int                  index;
+    int                  state;
+    macl_mode_e          mode;
+
+    start = longint'(tb_if.cycle);
+    regs.read_named("CONFIG", value);
+    check_eq("CONFIG.LOG2_RULES against the bench", reg_field("CONFIG.LOG2_RULES", value), $clog2(
+             RulesPerModule));
+    check_eq("CONFIG.V4_STRIDES against the bench", reg_field("CONFIG.V4_STRIDES", value),
+             V4Strides);
+    check_eq("CONFIG.V6_STRIDES against the bench", reg_field("CONFIG.V6_STRIDES", value),
+             V6Strides);
+
+    // bank 1 in IPv6 mode, checkers and default action
+    regs.set_bank_mode(1, MODE_IPV6, db);
+    check(db.resp == RESP_OKAY, "Set bank mode refused");
+    env.rgen.gen_bounds(env.rs);
+    regs.load_bounds(env.rs.bounds);
+    regs.set_default_action(rng.next32());
+
+    // a few rules in every module in use, row 0 of each bank kept apart
+    rows = (RulesPerModule < 4) ? int'(RulesPerModule) : 4;
+    traffic(60, 50);
+    focus_percent = 30;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int module_sel = 0; module_sel < MODULES_PER_BANK; module_sel++) begin
+        for (int row = 0; row < rows; row++) begin
+          index = index_of(bank, module_sel, row);
+          if (!env.rs.usable(index) || index == index_of(bank, 0, 0)) continue;
+          mode = env.rs.type_of(index);
+          r = fit_strides(env.rgen.gen_rule(mode), mode);
+          focus.add(r, mode);
+          regs.write_rule(index, r, db);
+          check(db.resp == RESP_OKAY, $sformatf("Write rule %0d refused", index));
+        end
+      end
+    end
+    regs.wait_queue_empty();
+    traffic(100, 50);
+    cycles(400);
+
+    // a rule rewritten with a new action, then deleted
+    traffic(70, 50);
+    focus_percent = 50;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      index               = index_of(bank, 0, 0);
+      mode                = env.rs.type_of(index);
+      r                   = env.rgen.gen_rule(mode);
+      r.sport_use_checker = 1'b0;
+      r.dport_use_checker = 1'b0;
+      r                   = fit_strides(r, mode);
+      focus.clear();
+      focus.add(r, mode);
+      regs.write_rule(index, r, db);
+      check(db.resp == RESP_OKAY, "Write rule refused");
+      regs.wait_queue_empty();
+      cycles(200);
+
+      r.action = ~r.action;
+      focus.clear();
+      focus.add(r, mode);
+      regs.write_rule(index, r, db);
+      check(db.resp == RESP_OKAY, "rewrite refused");
+      usb.action_from[index] = db.b_edge;
+      usb.action_need[index] = r.action;
+      hits_before = usb.directed_checked;
+      regs.wait_queue_empty();
+      cycles(200);
+      check(usb.directed_checked - hits_before >= 10, $sformatf(
+            "rewritten rule %0d hit %0d times", index, usb.directed_checked - hits_before));
+      regs.read_rule(index, state);
+      check(state == int'(RB_DONE), $sformatf("readback of %0d ended in state %0d", index, state));
+
+      regs.delete_rule(index, db);
+      check(db.resp == RESP_OKAY, "Delete rule refused");
+      usb.forbid_from[index] = db.b_edge;
+      regs.wait_queue_empty();
+      cycles(200);
+    end
+    drain();
+
+    $display("[%s] MEASURED front-door sequence of %0d cycles, %0d results, %0d hits", test_name,
+             longint'(tb_if.cycle) - start, usb.checked, usb.hits);
+    check(longint'(tb_if.cycle) - start < 20000, "sequence longer than 20,000 cycles");
+    check(usb.hits >= 100, "too few hits");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Override candidate against table hits
+  // --------------------------------------------------------------------------
+  task automatic test_override_race();
+    macl_upd_db_t db;
+    macl_rule_t   r;
+    int           index;
+    longint       beat_before;
+    longint       lost_before;
+
+    setup_full(MODE_IPV4, MODE_IPV6);
+    focus_percent = 0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      traffic(100, (bank == 0) ? 0 : 100);
+      cycles(100);
+      beat_before = usb.race_beat;
+      lost_before = usb.race_lost;
+
+      // Three rules of the other bank are queued first. Their 48 slots hold
+      // this write-back for several hundred cycles under saturating keys, so
+      // keys of the next 600 cycles are served by the override.
+      for (int i = 0; i < 3; i++) begin
+        int other = far_index(!bank);
+
+        regs.write_rule(other, env.rgen.gen_rule(env.rs.type_of(other)), db);
+      end
+
+      // a catch-all in the middle of the bank's rules
+      index = bank * int'(BankRules) + int'(RulesPerModule) / ((bank == 0) ? 1 : 2);
+      r = env.rgen.match_all();
+      regs.stage_rule(r);
+      regs.doorbell(OP_WRITE_RULE, index, 0, 0, db);
+      check(db.resp == RESP_OKAY, "Write rule refused");
+      regs.note_command(OP_WRITE_RULE, index, 0, 0, r);
+      check(regs.tl.at(db.cmd - 1) != null, "state before the command no longer held");
+      usb.race_start(index, regs.tl.at(db.cmd - 1), regs.tl.at(db.cmd), db.b_edge, db.b_edge + 600);
+      cycles(700);
+      usb.race_end();
+      $display("[%s] bank %0d: override candidate %0d beat %0d table hits and lost to %0d",
+               test_name, bank, index, usb.race_beat - beat_before, usb.race_lost - lost_before);
+      check(usb.race_beat - beat_before >= 20, "candidate rarely beat a table hit");
+      check(usb.race_lost - lost_before >= 20, "candidate rarely lost to a table hit");
+      regs.wait_queue_empty();
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Staging writes right before and right after a doorbell
+  // --------------------------------------------------------------------------
+  task automatic test_staging_race();
+    macl_upd_db_t        db;
+    macl_rule_t          r;
+    macl_rule_t          later;
+    bit           [31:0] words [STAGING_WORDS];
+    int                  index;
+    int                  state;
+    int                  word;
+
+    setup_full(MODE_IPV4, MODE_IPV6, 50);
+    traffic(80, 50);
+    focus_percent = 40;
+    cycles(100);
+    for (int n = 0; n < 8; n++) begin
+      index = random_usable();
+      r = env.rgen.gen_rule(env.rs.type_of(index));
+      later = env.rgen.gen_rule(env.rs.type_of(index));
+      focus.add(r, env.rs.type_of(index));
+      focus.add(later, env.rs.type_of(index));
+
+      // one staging word written just before the doorbell
+      rule_words(r, words);
+      word = rng.below(STAGING_WORDS);
+      for (int k = 0; k < STAGING_WORDS; k++) if (k != word) regs.stage_word(k, words[k]);
+      regs.write_reg(staging_addr(word), words[word], RESP_OKAY, macl_upd_order_e'(rng.below(4)));
+      regs.staging[word] = words[word];
+      env.axi.staging_cache[word] = words[word];
+      regs.tl.set_staging(word, words[word]);
+      regs.doorbell(OP_WRITE_RULE, index, 0, 0, db, macl_upd_order_e'(rng.below(4)));
+      check(db.resp == RESP_OKAY || db.code == int'(ERR_QUEUE_FULL), "Write rule refused");
+      if (db.resp != RESP_OKAY) continue;
+      regs.note_command(OP_WRITE_RULE, index, 0, 0, r);
+
+      // every staging word rewritten at once behind it
+      rule_words(later, words);
+      for (int k = 0; k < STAGING_WORDS; k++) begin
+        regs.write_reg(staging_addr(k), words[k], RESP_OKAY, ORDER_TOGETHER);
+        regs.staging[k] = words[k];
+        env.axi.staging_cache[k] = words[k];
+        regs.tl.set_staging(k, words[k]);
+      end
+
+      // the readback returns the rule as staged before the doorbell
+      regs.read_rule(index, state, 1, rng.below(4));
+      check(state == int'(RB_DONE), $sformatf("readback of %0d ended in state %0d", index, state));
+    end
+    regs.wait_idle();
+    cycles(300);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Set bank mode behind queued rules of the same bank
+  // --------------------------------------------------------------------------
+  task automatic test_mode_queued();
+    macl_upd_db_t     db;
+    macl_upd_status_t st;
+    macl_rule_t       r;
+    int               queued[$];
+    int               index;
+    int               state;
+    macl_mode_e       mode;
+
+    setup_full(MODE_IPV4, MODE_IPV4);
+    focus_percent = 50;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      traffic(100, 30);
+      cycles(100);
+      focus.clear();
+      queued.delete();
+
+      // catch-alls at the top of the bank, still queued at the switch
+      for (int i = 0; i < 3; i++) begin
+        index = bank * int'(BankRules) + i;
+        r = env.rgen.match_all();
+        focus.add(r, MODE_IPV4);
+        regs.write_rule(index, r, db);
+        check(db.resp == RESP_OKAY, "Write rule refused");
+        queued.push_back(index);
+      end
+      mode = (bank == 0) ? MODE_IPV6 : MODE_IPV4;
+      regs.set_bank_mode(bank, mode, db);
+      check(db.resp == RESP_OKAY, "Set bank mode refused");
+      regs.read_status(st);
+      check(st.queue_level >= 2, $sformatf("queue level %0d at the switch", st.queue_level));
+
+      // no rule of the bank may hit from the switch on
+      for (int i = 0; i < int'(BankRules); i++) usb.forbid_from[bank*int'(BankRules)+i] = db.b_edge;
+      cycles(1500);
+      regs.read_rule(queued[rng.below(3)], state);
+      check(state == int'(RB_DONE), $sformatf("readback ended in state %0d", state));
+      check(regs.rb_flags[0] == 0, "model holds a rule queued before the switch");
+      regs.wait_idle();
+      cycles(300);
+      for (int i = 0; i < int'(BankRules); i++) usb.forbid_from.delete(bank * int'(BankRules) + i);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Forced bubbles under saturating keys
+  // --------------------------------------------------------------------------
+  task automatic test_bubbles();
+    macl_upd_db_t db;
+    longint       from;
+    int           index;
+    int           state;
+    int           closest;
+    int           busy_bubbles;
+
+    setup_full(MODE_IPV4, MODE_IPV6);
+    traffic(100, 40);
+    cycles(100);
+
+    // no engine work, no bubble
+    regs.wait_idle();
+    bubble_edge.delete();
+    bubble_watch = 1;
+    cycles(1000);
+    bubble_watch = 0;
+    check(bubble_edge.size() == 0, $sformatf(
+          "%0d forced bubbles with the engine idle, first at edge %0d",
+          bubble_edge.size(),
+          (bubble_edge.size() > 0) ? bubble_edge[0] : 0
+          ));
+
+    // Write rules and a readback: bubbles at least BubbleSpacing apart
+    bubble_watch = 1;
+    for (int i = 0; i < 6; i++) begin
+      index = random_usable();
+      regs.write_rule(index, env.rgen.gen_rule(env.rs.type_of(index)), db);
+    end
+    regs.read_rule(index, state);
+    check(state == int'(RB_DONE), $sformatf("readback ended in state %0d", state));
+    regs.wait_idle();
+    bubble_watch = 0;
+    busy_bubbles = bubble_edge.size();
+    closest = 1 << 30;
+    for (int i = 1; i < bubble_edge.size(); i++) begin
+      if (bubble_edge[i] - bubble_edge[i-1] < closest) closest = bubble_edge[i] - bubble_edge[i-1];
+    end
+    $display("[%s] MEASURED %0d forced bubbles under updates, closest pair %0d cycles apart",
+             test_name, busy_bubbles, closest);
+    check(busy_bubbles >= 100, "too few forced bubbles under updates");
+    check(closest >= int'(BUBBLE_SPACING), "two forced bubbles closer than BubbleSpacing");
+
+    // idle again
+    bubble_edge.delete();
+    cycles(4);
+    bubble_watch = 1;
+    cycles(500);
+    bubble_watch = 0;
+    check(bubble_edge.size() == 0, "forced bubble after the engine went idle");
+  endtask
+
   // ==========================================================================
   // Dispatcher
   // ==========================================================================
@@ -1973,6 +2439,12 @@ module tb_update #(
       "reset_mid":       test_reset_mid();
       "irq":             test_irq();
       "reset_ready":     test_reset_ready();
+      "default_action":  test_default_action();
+      "netlist":         test_netlist();
+      "override_race":   test_override_race();
+      "staging_race":    test_staging_race();
+      "mode_queued":     test_mode_queued();
+      "bubbles":         test_bubbles();
       default:           fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -161,6 +161,13 @@ module tb_update #(
   int unsigned        feed_percent = 100;
   int unsigned        focus_percent = 40;
 
+  // keys drawn from a fixed list while it is not empty
+  macl_key_item_t     race_keys              [$];
+
+  // keys of a protocol that no rule names, for tests that preload with
+  // exact protocols
+  int unsigned        miss_percent = 0;
+
   // First key accepted on or after the edge in accept_watch_from
   always @(posedge clk_i) begin
     if (accept_watch_from >= 0 && longint'(tb_if.cycle) >= accept_watch_from &&
@@ -195,6 +202,17 @@ module tb_update #(
   endtask
 
   function automatic macl_key_item_t next_key();
+    macl_key_item_t item;
+    macl_key_t      key;
+
+    if (race_keys.size() > 0) return race_keys[rng.below(race_keys.size())];
+    if (rng.chance(miss_percent)) begin
+      item      = env.kgen.random_key(macl_mode_e'(rng.chance(env.kgen.v6_percent)));
+      key       = item.data;
+      key.proto = 8'(18 + rng.below(200));
+      item.data = key;
+      return item;
+    end
     if (!focus.empty() && rng.chance(focus_percent)) return focus.next();
     return env.kgen.next();
   endfunction
@@ -2009,7 +2027,7 @@ module tb_update #(
     // every rule names its protocol, so keys of other protocols miss
     setup_full(MODE_IPV4, MODE_IPV6, 60, 1);
     regs.read_named("DEFAULT_ACTION", current);
-    env.kgen.hit_percent = 60;
+    miss_percent = 30;
     focus_percent = 0;
 
     // The environment scoreboard takes the default action as fixed, so the
@@ -2208,11 +2226,18 @@ module tb_update #(
   // Override candidate against table hits
   // --------------------------------------------------------------------------
   task automatic test_override_race();
-    macl_upd_db_t db;
-    macl_rule_t   r;
-    int           index;
-    longint       beat_before;
-    longint       lost_before;
+    macl_upd_db_t   db;
+    macl_rule_t     r;
+    macl_key_item_t item;
+    macl_key_item_t samples     [$];
+    int             firsts      [$];
+    int             best;
+    int             hit;
+    int             index;
+    int             first;
+    int unsigned    action;
+    longint         beat_before;
+    longint         lost_before;
 
     setup_full(MODE_IPV4, MODE_IPV6);
     focus_percent = 0;
@@ -2221,6 +2246,42 @@ module tb_update #(
       cycles(100);
       beat_before = usb.race_beat;
       lost_before = usb.race_lost;
+
+      samples.delete();
+      firsts.delete();
+      for (int tries = 0; tries < 4000 && samples.size() < 200; tries++) begin
+        item = env.kgen.next();
+        if (macl_model_lookup(
+                regs.tl.last(), item.data, int'(item.ktype), first, action
+            ) == 0) begin
+          continue;
+        end
+        if (env.rs.bank_of(first) != bank) continue;
+        samples.push_back(item);
+        firsts.push_back(first);
+      end
+      check(samples.size() >= 50, $sformatf("%0d sample keys hit bank %0d", samples.size(), bank));
+      best = -1;
+      foreach (firsts[k]) begin
+        for (int step = 0; step < 2; step++) begin
+          int place = firsts[k] + step;
+          int below = 0;
+          int above = 0;
+          int score;
+          bit fits;
+
+          foreach (firsts[i]) begin
+            if (firsts[i] < place) below++;
+            if (firsts[i] > place) above++;
+          end
+          score = (below < above) ? below : above;
+          fits  = env.rs.bank_of(place) == bank && env.rs.usable(place);
+          if (fits && score > best) begin
+            best  = score;
+            index = place;
+          end
+        end
+      end
 
       // Three rules of the other bank are queued first. Their 48 slots hold
       // this write-back for several hundred cycles under saturating keys, so
@@ -2231,10 +2292,11 @@ module tb_update #(
         regs.write_rule(other, env.rgen.gen_rule(env.rs.type_of(other)), db);
       end
 
-      // a catch-all in the middle of the bank's rules
-      index = bank * int'(BankRules) + int'(RulesPerModule) / ((bank == 0) ? 1 : 2);
+      // a catch-all where about as many sample keys match first above it as
+      // below it, and those keys repeated during the race
       r = env.rgen.match_all();
       regs.stage_rule(r);
+      foreach (samples[i]) if (firsts[i] != index) race_keys.push_back(samples[i]);
       regs.doorbell(OP_WRITE_RULE, index, 0, 0, db);
       check(db.resp == RESP_OKAY, "Write rule refused");
       regs.note_command(OP_WRITE_RULE, index, 0, 0, r);
@@ -2242,6 +2304,7 @@ module tb_update #(
       usb.race_start(index, regs.tl.at(db.cmd - 1), regs.tl.at(db.cmd), db.b_edge, db.b_edge + 600);
       cycles(700);
       usb.race_end();
+      race_keys.delete();
       $display("[%s] bank %0d: override candidate %0d beat %0d table hits and lost to %0d",
                test_name, bank, index, usb.race_beat - beat_before, usb.race_lost - lost_before);
       check(usb.race_beat - beat_before >= 20, "candidate rarely beat a table hit");

@@ -220,6 +220,58 @@ its B response (WriteWithCommit_C).
 4 Formal proofs
 ===============
 
+``make formal`` runs SymbiYosys on ``macl_top`` at the formal size
+(RulesPerModule 2, V4Strides 3, V6Strides 6, BubbleSpacing 4, QueueDepth 4,
+eight rules), read with ``read_slang`` so that every memory is the flip-flop
+array of its wrapper. Each harness states its properties as immediate
+assertions over auxiliary state. The same properties are written as
+concurrent SVA in checker modules bound into every ``macl_top`` of the
+top-level benches, so ``make test`` runs them in Verilator. A proof passes only
+when ``sby`` exits 0, so a failed, undecided, crashed or timed-out proof fails
+the target. Table 6 lists the proofs.
+
+.. table:: Table 6. Proofs
+
+   =====================================  ==========================================  ==================  ============================
+   Proof                                  Properties                                  Method              Bound checker
+   =====================================  ==========================================  ==================  ============================
+   ``order.sby``                          Results in acceptance order with tag,       k-induction, k=18,  ``macl_order_sva``
+                                          type and inner flag, buffer written         complete
+                                          exactly 15 edges after acceptance, never
+                                          while full, results offered at edge 16
+   ``progress_intake.sby``                Intake open whenever enabled, initialized   k-induction, k=18,  ``macl_order_sva``
+                                          and a credit is free, except one forced     complete
+                                          bubble in BubbleSpacing cycles
+   ``progress_engine.sby``                A Write rule at the queue head released     k-induction, k=18,  ``macl_order_sva``
+                                          within 17 slots, other entries within 2,    complete
+                                          readback probes within 64 and 16 slots,
+                                          readback ends 6 cycles after its last
+                                          probe
+   ``atomicity/macl_atomicity.sby``       Update atomicity: every result equals the   Bounded, depth 26   ``macl_atomicity_sva``
+                                          first match over the rule set before or
+                                          after each racing command, against an
+                                          abstract rule set kept from the ports
+   =====================================  ==========================================  ==================  ============================
+
+The progress bounds give a readback at most 881 slots in IPv4 mode and 1,697
+in IPv6 mode at the formal size. This sum is derived from the proved bounds
+and is not itself proved. Each proof leaves some internal signals free (cut
+points), so it holds for any behaviour of their drivers. The properties,
+cut points, induction invariants and the faults planted to check each proof
+are given in ``dv/formal/README.rst``.
+
+The atomicity proof is bounded at depth 26, which is below its target. One
+Write rule written back under a saturating key stream ends about 67 cycles
+after its commit, and the first commit comes about 7 cycles after reset, so
+a depth of 90 is needed to cover one whole write-back and the lookup behind
+it. The cost of a step doubles from step 22, and neither smtbmc nor abc bmc3
+reached further within a CI run. Depth 26 covers keys accepted up to about
+four cycles after the first commands that follow reset. The proof issues no
+Read rule or DEFAULT_ACTION write, and at three IPv4 strides the checker hits
+are outside the key, so the atomic take-over of a bound set is checked in
+simulation only. The harness, the admissible window and the runs are given
+in ``dv/formal/atomicity/README.rst``.
+
 5 Results
 =========
 

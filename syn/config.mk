@@ -62,7 +62,13 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Floorplan
 # ----------------------------------------------------------------------------
+# Global routing of the layout build at 40 % needed many extra iterations to
+# clear overflow, so that build gets a larger core.
+ifeq ($(SIZE),layout)
+export CORE_UTILIZATION    = 30
+else
 export CORE_UTILIZATION    = 40
+endif
 export PLACE_DENSITY       = 0.5
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*

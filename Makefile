@@ -21,7 +21,7 @@ SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
              --coverage-line --coverage-user dv/coverage/coverage.vlt \
              --output-split 20000 -j $(JOBS) -CFLAGS -O2
 
-.PHONY: all lint test coverage elab synth mutants clean
+.PHONY: all lint test coverage elab synth pnr mutants clean
 all: lint test elab
 
 # ----------------------------------------------------------------------------
@@ -77,6 +77,9 @@ elab:
 # ----------------------------------------------------------------------------
 synth:
 	$(MAKE) -C syn synth
+
+pnr:
+	$(MAKE) -C syn pnr
 
 mutants:
 	dv/scripts/mutants.py run

@@ -45,8 +45,12 @@ assertion. The benches are listed in Table 1.
    common_flops  tb_common          Macro-sized arrays               RAM wrappers on flip-flops
    ============  =================  ===============================  ==============================================
 
-The synthesized netlist must also pass one top-level test in Icarus, started
-from X with the macro models, in ``make pnr`` outside CI.
+Outside CI, ``make netlist`` runs two tests on the netlist of the layout
+build (architecture specification, Section 9) with the ASAP7 cell models and
+the project's macro models: a reset from X in Icarus, which checks that every
+control output is known during and after reset, and the test ``netlist`` of
+the update bench in Verilator, built with ``MACL_NETLIST`` so that the bench
+reaches the block through its ports only.
 
 2 Coverage
 ==========
@@ -139,7 +143,8 @@ Sections refer to the interface specification.
    13   Commit checkers takes the whole shadow    6.3, 8.1  upd:commit_shadow, top:frontdoor_v4       CommitAfterShadow_C, ShadowAfterCommit_C
         set
    14   Credits, intake stops when they run out   7.1       top:stall                                 KeyHeldByCredits_C, CreditsExhausted_C
-   15   Forced bubbles, at most one in 16 cycles  7.1       top:throughput, upd:saturate              BubbleWithKeyOffered_C, ForcedBubble_C
+   15   Forced bubbles, at most one in 16 cycles  7.1       top:throughput, upd:saturate,             BubbleWithKeyOffered_C, ForcedBubble_C
+                                                            upd:bubbles
    16   Throughput of 15 keys in 16 cycles        7.1       top:throughput, upd:saturate              measured by the tests
    17   Latency of exactly 16 cycles              7.2       top:latency, top:stall, upd:saturate      measured by the tests
    18   Result backpressure, fields held          7.2       top:random_full, top:stall                ResultBackpressure_C
@@ -148,7 +153,7 @@ Sections refer to the interface specification.
    20   Commit at the doorbell, visibility        8.2       upd:random_gaps, upd:saturate,            override_cg.outcome, OverrideAction_C
         window                                              engine:random
    21   Override candidate beating and losing to  8.2       upd:saturate, upd:mixed_catchall,         override_cg.outcome
-        a table hit                                         upd:random_gaps
+        a table hit                                         upd:random_gaps, upd:override_race
    22   Doorbell to commit within 300 cycles      8.2       upd:burst4                                DoorbellDuringWriteback_C
    23   Queue of four, QUEUE_LEVEL, write-back    8.3       upd:burst4, engine:queue_full,            QueueFull_C, writeback_cg.entry
         in order                                            engine:four_writes
@@ -164,7 +169,7 @@ Sections refer to the interface specification.
    30   Interrupt status, enable and irq_o        9.4       upd:irq                                   IrqRbDone_C, IrqCmdError_C, IrqQueueEmpty_C,
                                                                                                       IrqRaised_C
    31   Status set in the cycle of its W1C clear  9.4       upd:irq                                   StatusSetDuringClear_C
-   32   Default action, and its change under      9.5       top:empty                                 ResultMiss_C, DefaultActionUnderTraffic_C
+   32   Default action, and its change under      9.5       top:empty, upd:default_action             ResultMiss_C, DefaultActionUnderTraffic_C
         traffic
    33   Readback done, fields in the staging      10        upd:readback_fields, upd:read_twice       readback_cg.outcome, readback_cg.mode,
         layout                                                                                        ReleaseAfterDone_C
@@ -174,16 +179,16 @@ Sections refer to the interface specification.
    36   RELEASE ignored while BUSY                10        upd:read_twice                            ReleaseWhileBusy_C
    37   Probes sharing slots with write-back      10        upd:read_v6_write,                        ProbeBetweenLookups_C
                                                             engine_med:probe_share
-   38   Doorbell and a staging write              11        upd:random_gaps, upd:commit_shadow        DoorbellAfterStaging_C,
-                                                                                                      StagingAfterDoorbell_C
+   38   Doorbell and a staging write              11        upd:random_gaps, upd:commit_shadow,       DoorbellAfterStaging_C,
+                                                            upd:staging_race                          StagingAfterDoorbell_C
    39   Shadow-bound write and Commit checkers    11        upd:commit_shadow                         ShadowAfterCommit_C, CommitAfterShadow_C
    40   Read rule and a later command on its      11        upd:read_supersede,                       ReadThenSameRow_C
         index                                               engine:read_supersede
    41   Two commands on one index                 11        upd:delete_action, engine:del_wa,         WriteAfterWrite_C, DeleteAfterWrite_C,
                                                             engine:wr_wa, engine:random               WriteAfterDelete_C, ActionAfterWrite_C,
                                                                                                       ActionAfterDelete_C, WriteAfterAction_C
-   42   Set bank mode over queued commands of     11        upd:errors, upd:read_mode_write           SetModeOverQueued_C, ReadThenSetMode_C
-        its bank
+   42   Set bank mode over queued commands of     11        upd:errors, upd:read_mode_write,          SetModeOverQueued_C, ReadThenSetMode_C
+        its bank                                            upd:mode_queued
    43   One bank switched from IPv4 to IPv6       11        top:bank_switch, upd:bank_switch          bank_switch_cg.bank_x_direction,
         while the other keeps serving                                                                 FlushedBankSearched_C
    44   AXI read and write of one register in     11        upd:regmap                                ReadWriteSameRegister_C
@@ -210,7 +215,7 @@ and the register block, and BothModulesHit_C and TapBitSet_C in the reduction.
 They are counted with the others.
 
 Two rules cannot be reached at ``macl_top`` in this design, as found by
-reading the RTL, and their RTL cover properties are excluded. A doorbell never
+reading the RTL, so no cover point is kept for them. A doorbell never
 waits for initialization (Section 12), because initialization ends on the
 same edge as the earliest doorbell that can execute after a reset
 (DoorbellStall_C). A shadow-bound write never meets Commit checkers in one

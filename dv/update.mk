@@ -29,6 +29,7 @@ UPD_TESTS := regmap:1 saturate:2 burst4:3 read_v6_write:4 mixed_catchall:5 \
              bank_switch:9 errors:10 readback_fields:11 delete_action:12 \
              read_mode_write:13 read_supersede:14 reset_mid:15 irq:17 \
              reset_ready:18 default_action:19 netlist:20 override_race:21 \
-             staging_race:22 mode_queued:23 bubbles:24
+             staging_race:22 mode_queued:23 bubbles:24 \
+             action_rule:25 irq_clear_race:26
 
 TESTS += $(addprefix upd:,$(UPD_TESTS))

@@ -2469,6 +2469,228 @@ module tb_update #(
     check(bubble_edge.size() == 0, "forced bubble after the engine went idle");
   endtask
 
+  // --------------------------------------------------------------------------
+  // Write action then Write rule of one index, both queued
+  // --------------------------------------------------------------------------
+  task automatic test_action_rule();
+    macl_upd_db_t            db;
+    macl_upd_status_t        st;
+    macl_rule_t              r;
+    int                      index;
+    bit               [31:0] first_action;
+    bit               [31:0] rule_action;
+    longint                  hits_before;
+
+    setup_full(MODE_IPV4, MODE_IPV6);
+    traffic(100, 50);
+    focus_percent = 60;
+    cycles(100);
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      focus.clear();
+      hits_before = usb.directed_checked;
+      for (int n = 0; n < 3; n++) begin
+        index = index_of(bank, 0, 1 + 4 * n + int'(rng.below(4)));
+        focus.add_index(index);
+
+        // two slow Write rules ahead
+        for (int k = 0; k < 2; k++) begin
+          int other = far_index(!bank);
+
+          regs.write_rule(other, env.rgen.gen_rule(env.rs.type_of(other)), db);
+        end
+
+        // The rule is staged before the Write action, so only ACTION is
+        // written between the two doorbells and the action is still queued.
+        r                   = env.rgen.gen_rule(env.rs.type_of(index));
+        r.sport_use_checker = 0;
+        r.dport_use_checker = 0;
+        first_action        = rng.next32();
+        rule_action         = first_action ^ (rng.next32() | 32'h1);
+        r.action            = rule_action;
+        regs.stage_rule(r);
+        regs.write_action(index, first_action, db);
+        check(db.resp == RESP_OKAY, "Write action refused");
+        regs.write_rule(index, r, db);
+        check(db.resp == RESP_OKAY, "Write rule refused");
+        usb.action_from[index] = db.b_edge;
+        usb.action_need[index] = rule_action;
+        focus.add(r, env.rs.type_of(index));
+
+        // entries retire in commit order, so a level of 2 or more means the
+        // Write action was still queued behind the Write rule ahead
+        regs.read_status(st);
+        check(st.queue_level >= 2, $sformatf(
+              "Write action of %0d written back before its Write rule was queued", index));
+      end
+
+      regs.wait_queue_empty(8000);
+      cycles(1500);
+      $display("[%s] bank %0d: %0d results hit a rewritten index with the rule action", test_name,
+               bank, usb.directed_checked - hits_before);
+      check(usb.directed_checked - hits_before >= 50, "rewritten rules rarely hit");
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // QUEUE_EMPTY set while W1C writes clear it
+  // --------------------------------------------------------------------------
+  bit     irq_watch;
+  longint irq_first_high = -1;
+  longint irq_last_high = -1;
+
+  always @(posedge clk_i) begin
+    if (irq_watch && tb_if.irq_o === 1'b1) begin
+      if (irq_first_high < 0) irq_first_high = longint'(tb_if.cycle);
+      irq_last_high = longint'(tb_if.cycle);
+    end
+  end
+
+  task automatic test_irq_clear_race();
+    macl_upd_db_t            db;
+    macl_upd_status_t        st;
+    bit               [31:0] empty_bit;
+    bit               [31:0] value;
+    bit               [ 1:0] resp;
+    longint                  lag;
+    longint                  set_edge;
+    longint                  start;
+    longint                  w_edge        [$];
+    longint                  read_w        [$];
+    longint                  read_ar       [$];
+    longint                  read_r        [$];
+    bit                      read_bit      [$];
+    int                      extra;
+    int                      met;
+    int                      met_last;
+    int                      reads_checked;
+    macl_upd_order_e         order;
+
+    env.rgen.gen_bounds(env.rs);
+    regs.load_bounds(env.rs.bounds);
+    empty_bit = reg_place("IRQ.QUEUE_EMPTY", 1);
+    regs.wait_idle();
+    regs.write_named("IRQ_ENABLE", empty_bit);
+
+    // Lag from a W1C write to irq_o falling. A status bit set by the block
+    // reaches irq_o with the same lag, so the edge of the set, in write
+    // handshake terms, is the first high sample minus this lag.
+    regs.write_action(random_usable(), rng.next32(), db);
+    regs.wait_queue_empty();
+    cycles(4);
+    check(tb_if.irq_o === 1'b1, "irq_o low with QUEUE_EMPTY set and enabled");
+    irq_watch = 1;
+    regs.write(reg_addr("IRQ_STATUS"), empty_bit, 4'hF, resp, 0, ORDER_TOGETHER);
+    start = regs.last_w_edge;
+    cycles(6);
+    irq_watch = 0;
+    check(tb_if.irq_o === 1'b0, "irq_o high after clearing QUEUE_EMPTY");
+    lag = irq_last_high + 1 - start;
+    $display("[%s] W1C to irq_o lag %0d cycles", test_name, lag);
+    check(lag >= 1 && lag <= 4, $sformatf("irq_o fell %0d cycles after the W1C write", lag));
+
+    met           = 0;
+    met_last      = 0;
+    reads_checked = 0;
+    for (int round = 0; round < 100; round++) begin
+      traffic(rng.chance(30) ? 0 : 50 + rng.below(51), 30);
+
+      // clear and confirm nothing pending
+      regs.write_named("IRQ_STATUS", empty_bit);
+      cycles(lag + 1);
+      irq_status(value);
+      check((value & empty_bit) == 0, $sformatf(
+            "round %0d: QUEUE_EMPTY %h before the doorbell", round, value));
+      check(tb_if.irq_o === 1'b0, $sformatf("round %0d: irq_o high before the doorbell", round));
+
+      // one queued command, so the queue drains exactly once
+      irq_first_high = -1;
+      irq_last_high  = -1;
+      irq_watch      = 1;
+      begin
+        int index = random_usable();
+        int roll = rng.below(100);
+
+        focus.add_index(index);
+        if (roll < 50) regs.write_action(index, rng.next32(), db);
+        else if (roll < 80) regs.write_rule(index, env.rgen.gen_rule(env.rs.type_of(index)), db);
+        else regs.delete_rule(index, db);
+      end
+      check(db.resp == RESP_OKAY, $sformatf("round %0d: doorbell refused", round));
+      cycles(rng.below(4));
+
+      // back-to-back W1C writes until some after the set
+      w_edge.delete();
+      read_w.delete();
+      read_ar.delete();
+      read_r.delete();
+      read_bit.delete();
+      extra = rng.chance(60) ? 0 : 1 + rng.below(2);
+      start = longint'(tb_if.cycle);
+      forever begin
+        if (irq_first_high >= 0 && w_edge.size() > 0) begin
+          if (extra == 0) break;
+          extra--;
+        end
+        if (longint'(tb_if.cycle) - start > 4000) begin
+          regs.read_status(st);
+          if (st.queue_level == 0)
+            fail($sformatf("round %0d: queue drained and QUEUE_EMPTY never seen set", round));
+          fail($sformatf("round %0d: queue still at %0d", round, st.queue_level));
+        end
+
+        order = rng.chance(50) ? ORDER_TOGETHER : ORDER_AW_FIRST;
+        regs.write(reg_addr("IRQ_STATUS"), empty_bit, 4'hF, resp, 0, order);
+        check(resp == RESP_OKAY, "W1C write of IRQ_STATUS refused");
+        w_edge.push_back(regs.last_w_edge);
+        if (rng.chance(50)) begin
+          regs.read(reg_addr("IRQ_STATUS"), value, resp, 1);
+          read_w.push_back(regs.last_w_edge);
+          read_ar.push_back(regs.last_ar_edge);
+          read_r.push_back(longint'(tb_if.cycle));
+          read_bit.push_back((value & empty_bit) != 0);
+        end
+        if (rng.chance(30)) cycles(1 + rng.below(3));
+      end
+      cycles(lag + 2);
+      irq_watch = 0;
+      set_edge  = irq_first_high - lag;
+
+      // reads after each B: set before the read and not cleared since, or not
+      foreach (read_w[k]) begin
+        bit expect_set;
+
+        if (read_w[k] <= set_edge && irq_first_high < read_ar[k]) expect_set = 1;
+        else if (set_edge < read_w[k] || set_edge > read_r[k]) expect_set = 0;
+        else continue;
+        reads_checked++;
+        check(read_bit[k] == expect_set, $sformatf(
+              "round %0d: IRQ_STATUS.QUEUE_EMPTY read %0d after the W1C write at edge %0d, set at edge %0d",
+              round,
+              read_bit[k],
+              read_w[k],
+              set_edge
+              ));
+      end
+
+      // final value: only a write after the set clears it
+      foreach (w_edge[k]) if (w_edge[k] == set_edge) met++;
+      if (w_edge[$] == set_edge) met_last++;
+      irq_status(value);
+      check(((value & empty_bit) != 0) == (w_edge[$] <= set_edge), $sformatf(
+            "round %0d: QUEUE_EMPTY %0d after the last W1C write at edge %0d, set at edge %0d",
+            round,
+            (value & empty_bit) != 0,
+            w_edge[$],
+            set_edge
+            ));
+    end
+    $display(
+        "[%s] W1C write met the set in %0d rounds, %0d of them as the last write, %0d reads checked",
+        test_name, met, met_last, reads_checked);
+    check(met_last > 0, "no round had its last W1C write meet the set");
+    regs.write_named("IRQ_ENABLE", 0);
+  endtask
+
   // ==========================================================================
   // Dispatcher
   // ==========================================================================
@@ -2508,6 +2730,8 @@ module tb_update #(
       "staging_race":    test_staging_race();
       "mode_queued":     test_mode_queued();
       "bubbles":         test_bubbles();
+      "action_rule":     test_action_rule();
+      "irq_clear_race":  test_irq_clear_race();
       default:           fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -21,53 +21,57 @@ that covers it. Test names are bench:test as registered in the Makefile.
 
 .. table:: Table 1. Review findings
 
-   ==  ==================================================  ========  ==================================================  ==================================
+   ==  ==================================================  ========  ==================================================  ==============================================
    No  Failing case                                        Severity  Fix                                                 Covered by
-   ==  ==================================================  ========  ==================================================  ==================================
+   ==  ==================================================  ========  ==================================================  ==============================================
    1   Four Write rule doorbells under saturating keys:    High      Every rule command commits at its doorbell through  upd:burst4, engine:four_writes
-       one engine and one override in order, so rule 2                its own override entry (four entries); write-back
-       completed about 457 and rule 4 about 850 cycles                follows in order.
+       one engine and one override in order, so rule 2               its own override entry (four entries); write-back
+       completed about 457 and rule 4 about 850 cycles               follows in order.
        after the doorbell, past the 300-cycle target.
-   2   Read rule at the head of the queue under            High      Probes request forced slots like writes; readback   upd:read_v6_write
-       saturating keys got no slot, or held the queue for             is outside the commit path, one outstanding, and
-       about 21,000 cycles with forced probes.                        shares slots with write-back.
-   3   IPv6 catch-all override at index 0 matched every    High      An override entry applies only where the key's      upd:mixed_catchall; override type assertions
-       IPv4 key too, because the one-rule match ran on                type equals its bank's mode, both sampled with the
-       any lookup.                                                    lookup; asserted in the engine.
-   4   A bubble that entered before an override was        High      A bubble carries an entry's write only if it        upd:random_gaps; engine atomicity check
-       engaged carried the action write to A1 ahead of an             passes the sampling stage after the entry was
-       older lookup, which got the old match with the new             engaged; release after the last such bubble.
-       action.
-   5   A 32-credit pool let a key accepted after a         Medium    Credits and result buffer depth equal the credit    top:stall
-       100-cycle result stall wait behind the backlog for             round trip (17).
-       31 cycles.
+   2   Read rule at the head of the queue under            High      Probes request forced slots like writes; readback   upd:read_v6_write; make formal
+       saturating keys got no slot, or held the queue for            is outside the commit path, one outstanding, and    (progress_engine.sby: probe and release
+       about 21,000 cycles with forced probes.                       shares slots with write-back.                       bounds; progress_intake.sby: slot supply)
+   3   IPv6 catch-all override at index 0 matched every    High      An override entry applies only where the key's      upd:mixed_catchall, upd:override_race;
+       IPv4 key too, because the one-rule match ran on               type equals its bank's mode, both sampled with the  override type assertions
+       any lookup.                                                   lookup; asserted in the engine.
+   4   A bubble that entered before an override was        High      A bubble carries an entry's write only if it        upd:random_gaps with the bound atomicity
+       engaged carried the action write to A1 ahead of an            passes the sampling stage after the entry was       checker (AtomicResult_A); engine atomicity
+       older lookup, which got the old match with the new            engaged; release after the last such bubble.        check. The atomicity proof (make formal,
+       action.                                                                                                           atomicity/macl_atomicity.sby) is bounded at
+                                                                                                                         depth 26, short of this case.
+   5   A 32-credit pool let a key accepted after a         Medium    Credits and result buffer depth equal the credit    top:stall; make formal (order.sby: credits,
+       100-cycle result stall wait behind the backlog for            round trip (17).                                    buffer never written while full, results
+       31 cycles.                                                                                                        offered at edge 16)
    6   A queued Commit checkers copied the shadow set as   Medium    Commit checkers copies the shadow set at its        upd:commit_shadow
-       it stood when it ran, mixing in later shadow                   doorbell.
+       it stood when it ran, mixing in later shadow                  doorbell.
        writes.
    7   A second Read rule overwrote the readback           Medium    One readback outstanding; registers held until      upd:read_twice
-       registers while software read the first.                       released; a Read rule before that is refused.
-   8   The platform's macro Verilog has other ports than   Medium    The wrappers use the project's own models, written  common:ram1r1w, common:collide; netlist test not built
-       the Liberty view and ORs new data into old, so a               to the Liberty pin lists with overwrite and mask
-       netlist test would not elaborate or return wrong               behaviour.
-       actions.
-   9   The formal build needed a second front end and      Medium    Every unit takes the rule count, stride counts,     make elab (formal size), engine bench at formal size; proof not built
-       engine, and a write spanning 16 forced bubbles                 bubble spacing and queue depth as parameters.
-       needed a proof depth near 255.
-   10  Delete rule 5 then Write action 5: the youngest     High      Matching is decided by the youngest Write rule or   upd:delete_action, engine:del_wa, engine:wr_wa
-       entry, a Write action, decided and masked nothing,             Delete rule entry of an index, the action by the
-       so the deleted rule matched again until the                    youngest Write rule or Write action entry.
-       delete was written back. Write rule 5 then Write
-       action 5 lost the new rule while its columns were
-       written.
-   11  Read rule 5 then Write rule 5 and three more under  High      A younger entry for the same bank and row reaching  upd:read_supersede, engine:read_supersede, engine_med:probe_share
-       saturating IPv6 keys: write-back held for 21,000               the head of the queue ends the readback as
-       cycles behind the probes and every doorbell was                superseded. While write-back waits, probes get one
-       refused meanwhile.                                             slot per entry written back.
-   12  Read rule {0,1,5}, Set bank mode to IPv6, Write     High      A Set bank mode counts as an entry for every index  upd:read_mode_write, engine:read_mode_write
-       rule {0,0,5}: neither later command names the                  of its bank in both readback ordering rules, and
-       index read, so the new rule overwrote columns still            probes use the bank mode of the Read doorbell.
-       being probed and the readback mixed two rules.
-   ==  ==================================================  ========  ==================================================  ==================================
+       registers while software read the first.                      released; a Read rule before that is refused.
+   8   The platform's macro Verilog has other ports than   Medium    The wrappers use the project's own models, written  common:ram1r1w, common:collide, the top_macro
+       the Liberty view and ORs new data into old, so a              to the Liberty pin lists with overwrite and mask    bench; upd:netlist on the RTL. make netlist:
+       netlist test would not elaborate or return wrong              behaviour.                                          the reset test from X passed on the
+       actions.                                                                                                          synthesized netlist of the layout build;
+                                                                                                                         upd:netlist on that netlist was not run.
+   9   The formal build needed a second front end and      Medium    Every unit takes the rule count, stride counts,     make elab and make formal, both at the formal
+       engine, and a write spanning 16 forced bubbles                bubble spacing and queue depth as parameters.       size (order.sby, progress_intake.sby,
+       needed a proof depth near 255.                                                                                    progress_engine.sby complete by induction;
+                                                                                                                         atomicity/macl_atomicity.sby bounded at depth
+                                                                                                                         26)
+   10  Delete rule 5 then Write action 5: the youngest     High      Matching is decided by the youngest Write rule or   upd:delete_action with AtomicResult_A,
+       entry, a Write action, decided and masked nothing,            Delete rule entry of an index, the action by the    engine:del_wa, engine:wr_wa. The atomicity
+       so the deleted rule matched again until the delete            youngest Write rule or Write action entry.          proof is bounded at depth 26, short of this
+       was written back. Write rule 5 then Write action 5                                                                case.
+       lost the new rule while its columns were written.
+   11  Read rule 5 then Write rule 5 and three more under  High      A younger entry for the same bank and row reaching  upd:read_supersede, engine:read_supersede,
+       saturating IPv6 keys: write-back held for 21,000              the head of the queue ends the readback as          engine_med:probe_share; make formal
+       cycles behind the probes and every doorbell was               superseded. While write-back waits, probes get one  (progress_engine.sby: release and probe
+       refused meanwhile.                                            slot per entry written back.                        bounds)
+   12  Read rule {0,1,5}, Set bank mode to IPv6, Write     High      A Set bank mode counts as an entry for every index  upd:read_mode_write, engine:read_mode_write.
+       rule {0,0,5}: neither later command names the                 of its bank in both readback ordering rules, and    No proof: the atomicity proof issues no Read
+       index read, so the new rule overwrote columns                 probes use the bank mode of the Read doorbell.      rule.
+       still being probed and the readback mixed two
+       rules.
+   ==  ==================================================  ========  ==================================================  ==============================================
 
 3 Checked and found to hold
 ===========================

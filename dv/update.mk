@@ -16,7 +16,7 @@ BENCHES   += upd
 upd_TOP   := tb_update
 upd_SRCS   = -f rtl/macl.f $(UPD_TB) $(abspath $(UPD_C)) \
              -CFLAGS -I$(abspath sw) -CFLAGS -I$(abspath dv/model) $(BIND_SRCS)
-upd_FLAGS := dv/coverage/coverage_top.vlt
+upd_FLAGS := dv/coverage/coverage_top.vlt --output-split-cfuncs 5000
 upd_DEPS  := $(UPD_TB) $(UPD_C) dv/model/macl_model.h sw/macl_regs.h
 
 # A netlist run compiles these sources, without the backdoor and the bound

@@ -48,10 +48,11 @@ that covers it. Test names are bench:test as registered in the Makefile.
    7   A second Read rule overwrote the readback           Medium    One readback outstanding; registers held until      upd:read_twice
        registers while software read the first.                      released; a Read rule before that is refused.
    8   The platform's macro Verilog has other ports than   Medium    The wrappers use the project's own models, written  common:ram1r1w, common:collide, the top_macro
-       the Liberty view and ORs new data into old, so a              to the Liberty pin lists with overwrite and mask    bench; upd:netlist on the RTL. make netlist:
-       netlist test would not elaborate or return wrong              behaviour.                                          the reset test from X passed on the
-       actions.                                                                                                          synthesized netlist of the layout build;
-                                                                                                                         upd:netlist on that netlist was not run.
+       the Liberty view and ORs new data into old, so a              to the Liberty pin lists with overwrite and mask    bench; make netlist on the synthesized netlist
+       netlist test would not elaborate or return wrong              behaviour.                                          of the layout build: the reset test from X and
+       actions.                                                                                                          upd:netlist (a rule rewritten with a new
+                                                                                                                         action, then deleted, and lookups of both key
+                                                                                                                         types) passed. Not run on a routed netlist.
    9   The formal build needed a second front end and      Medium    Every unit takes the rule count, stride counts,     make elab and make formal, both at the formal
        engine, and a write spanning 16 forced bubbles                bubble spacing and queue depth as parameters.       size (order.sby, progress_intake.sby,
        needed a proof depth near 255.                                                                                    progress_engine.sby complete by induction;

@@ -53,7 +53,10 @@ in its parallel low-latency arrangement.
 - `doc/interface.rst`: ports, key layout, rule semantics, timing, registers,
   commands and ordering. It is the specification that the tests are written
   from.
-- `doc/architecture.rst`: pipeline, units, update override, memories.
+- `doc/architecture.rst`: pipeline, units, update override, memories, layout
+  build.
+- `doc/verification.rst`: testbenches, test plan with its cover points,
+  coverage targets and formal proofs.
 - `doc/design_review.rst`: review findings with their fixes and tests.
 - `sw/macl_regs.h`: register header for software.
 
@@ -62,100 +65,129 @@ in its parallel low-latency arrangement.
 The test command is:
 
 ```
-make lint elab test
+make lint elab test coverage formal mutants
 ```
 
-`.ci/run` installs what it needs, runs that command and ends with a line
-`N passed, M failed`. Tools: Verilator 5.052, slang, Yosys with read_slang,
-g++. `make synth` runs synthesis and pre-placement timing in the OpenROAD flow
-for ASAP7 (outside CI, `FLOW_HOME` must point to the flow). `make mutants`
-runs the mutant table of `dv/mutants`.
+`.ci/run` installs what it needs, runs that command target by target and
+ends with a line `N passed, M failed`. Tools: Verilator 5.052 (with
+verilator_coverage), slang, Yosys with read_slang, SymbiYosys with yices,
+eqy, g++ and Python 3. `make synth`, `make pnr` and `make netlist` run the
+OpenROAD flow for ASAP7 outside CI, with `FLOW_HOME` pointing to the flow.
 
 | Target   | What it does                                                         |
 |----------|----------------------------------------------------------------------|
 | lint     | Verilator -Wall and slang on the shipped file lists, waivers in `rtl/lint` |
 | elab     | Yosys reads the shipped and formal-size builds, checks for latches, loops, undriven and multiply driven nets |
-| test     | Unit and top-level testbenches on fixed seeds, random initial state, assertions on |
-| synth    | OpenROAD flow synthesis at ASAP7 and timing before placement          |
-| mutants  | One-line RTL faults applied to copies, each run against its test      |
+| test     | Unit and top-level testbenches on fixed seeds, random initial state, assertions and bound checkers on, coverage data per test |
+| coverage | Merges the coverage data of the last `make test`: lines and branches of `rtl/` per unit against 90 %, every cover bin of the test plan, exclusions in `dv/coverage/exclusions.txt` |
+| formal   | SymbiYosys proofs of order, progress and update atomicity at the formal size (`dv/formal`) |
+| mutants  | Every row of `dv/mutants/mutants.tsv` applied to its own copy and run against its test or eqy proof |
+| synth    | OpenROAD flow synthesis at ASAP7, setup at WC and hold at BC before placement (`SIZE=full` by default) |
+| pnr      | Layout of the reduced build of `doc/architecture.rst` (Section 9) and the sign-off check `syn/check_pnr.py` |
+| netlist  | Gate-level tests of the layout build's netlist (see `syn/Makefile`) |
 
 ## Measured results
 
-Every figure below was measured by the target named in its row, on the
-shipped build (4,096 IPv4 rules, full tables).
+Every figure below was measured by the target named in its row. Simulation
+figures are for the shipped build (4,096 IPv4 rules, full tables) unless the
+row says otherwise.
 
 | Figure | Target | Measured | Measured by |
 |--------|--------|----------|-------------|
 | Latency, full table, saturating keys | exactly 16 cycles | 16 for all 3,000 keys | make test (top:latency) |
-| Latency with Write rule doorbells saturating the slots | exactly 16 cycles | 16 for all 6,564 keys | make test (upd:saturate) |
-| Throughput under that update load | at least 15 keys per 16 cycles | 15.003 keys per 16 cycles, at least 15 in every 16-cycle window | make test (upd:saturate, top:throughput) |
-| Latency of keys accepted after a result stall of 111 to 210 cycles | exactly 16 cycles | 16 for all 282 keys | make test (top:stall) |
-| Doorbell to commit (W to B handshake, four doorbells back to back) | within 300 cycles | 2 to 6 cycles, IPv4 and IPv6 banks | make test (upd:burst4) |
-| Doorbell to end of write-back, fourth of four queued Write rules | none | 974 cycles | make test (upd:burst4) |
-| Setup slack at the ASAP7 slow corner (WC), 533 MHz, before placement | 0 ps or more | +679 ps, worst path from the engine's queue head to key_ready_o | make synth |
-| Standard cells and macros | none | 219,439 cells, 2,688 fakeregfile_64x64, 2 fakeram7_2048x39 | make synth |
-| Cell and macro area | none | 30,109 um2 of cells, 635,981 um2 of macros | make synth |
+| Latency with Write rule doorbells saturating the slots | exactly 16 cycles | 16 for all 6,814 keys | make test (upd:saturate) |
+| Throughput under that update load | at least 15 keys per 16 cycles | 15.015 keys per 16 cycles (6,569 keys in 7,000 cycles), at least 15 in every 16-cycle window | make test (upd:saturate, top:throughput) |
+| Latency of keys accepted after a result stall | exactly 16 cycles | 16 for every key accepted after each of four stalls of 135 to 190 cycles (282 keys each) | make test (top:stall) |
+| Doorbell to commit (W to B handshake, four doorbells back to back) | within 300 cycles | 2 to 6 cycles in IPv4 and IPv6 banks; the fourth write-back ends 972 to 974 cycles after its doorbell | make test (upd:burst4) |
+| Line coverage of `rtl/` | 90 % per unit | 100 % in every unit (889 of 889 lines), CI list with the top and upd benches at 64 rules per module, after the exclusions | make coverage |
+| Branch coverage of `rtl/` | 90 % per unit | 100 % in every unit (276 of 276 branches), same run | make coverage |
+| Cover bins of the test plan | every bin hit | 148 of 151 in that run; the three empty bins were then targeted by upd:default_action, upd:action_rule and upd:irq_clear_race, and the last two hit their bins in their own runs | make coverage |
+| Order, latency and progress proofs, formal size | complete | order, progress of intake and progress of the engine proved by k-induction (k = 18) | make formal |
+| Update atomicity proof, formal size | depth 90 or induction | bounded, depth 26 | make formal |
+| Mutants | every row killed, equivalent or waived (at most two) | 41 rows: 36 killed, 3 proved equivalent by eqy (m26, m27, m36), 2 waived (m30, m38); see `dv/mutants/README.rst` for the runs | make mutants |
+| Setup at WC, 533 MHz, before placement, shipped build | 0 ps or more | +678.9 ps, worst path from the engine queue head to key_ready_o | make synth |
+| Hold at BC before placement, shipped build | 0 ps or more | -25.4 ps on 2,996 endpoints with ideal clocks, left to hold repair after clock tree synthesis | make synth |
+| Standard cells and macros, shipped build | none | 219,439 cells (30,109 um2), 2,688 fakeregfile_64x64 and 2 fakeram7_2048x39 (635,981 um2) | make synth |
+| Setup at WC / hold at BC before placement, layout build | 0 ps or more | +661 ps / -31.6 ps (repaired by the flow after clock tree synthesis) | make synth SIZE=layout |
+| Layout build cells and macros | about 40,000 cells | 64,527 cells, 64 fakeregfile_64x64, 1 fakeram7_2048x39 | make synth SIZE=layout |
+| Layout: setup at WC after clock tree synthesis, first attempt | 0 ps or more | -80.9 ps at key_ready_o | the flow of make pnr, stopped before detailed routing |
+| Gate-level reset from X, synthesized layout netlist | every control output known | passed, key_ready_o high 4 cycles after reset | make netlist (netlist-reset) |
+| Gate-level update test, synthesized layout netlist | passes | passed: 2,547 results checked against the model, latency 16 for every key, 524 checks of the rewritten rule's action | make netlist (netlist-update) |
+| CI wall time on 8 cores | about 30 minutes | not measured: the one run here, on a machine shared with a layout run, spent over 45 minutes building the two full-size benches with coverage | .ci/run |
 
-The worst setup path of each stage at WC is given below. These figures come
-from the `make synth` run made before the stride-bank write registers were
-split per table and per slice, a change that touched only the T0 write path;
-the run after it has the overall worst slack given above and no failing
-endpoint.
+The worst setup path of each stage of the shipped build at WC before
+placement, from the same `make synth` run, is given below. Cells counts the
+cells between the start and end pins. Timing is without wires and covers data
+pins of flops and macros and every output.
 
-| Stage boundary | Worst path | Slack (ps) | Logic levels |
-|----------------|------------|-----------:|-------------:|
-| queue head to key_ready_o | update engine to key port | +695 | 11 |
-| K1 to K2 | checker compares | +1,328 | 10 |
-| K2 to K3 | override pattern compare | +1,118 | 13 |
-| T0 to T1 | write registers to macros (before the fix) | -11,010 | 0 |
-| T1 to R1 | AND of tables | +1,390 | 4 |
-| R1 to R2 | readback tap | +1,073 | 14 |
-| R2 to P1 | encoder, first two levels | +1,302 | 10 |
-| P1 to P4 | encoder | +1,500 or more | 5 |
-| P4 to G | global resolver | +1,222 | 13 |
-| G to A1 | action memory address | +1,481 | 4 |
-| A1 to A2 | override action select | +1,266 | 10 |
-
-Timing is before placement, without wires, and covers data pins of flops and
-macros and every output. The T1 to R1 AND gathers bits from tables spread over
-the macro area of a bank, so the +1,390 ps of that stage will shrink once wires
-are known.
+| Stage boundary | Worst path | Slack (ps) | Cells |
+|----------------|------------|-----------:|------:|
+| K0 to K1 | key valid register to K1 key register enable | +1,508 | 5 |
+| K1 to K2 | checker compares into the hit registers | +1,311 | 10 |
+| K2 to K3 | engine queue head to the table write of the slot | +1,057 | 16 |
+| K3 to T0 | bank write-mask register hold | +815 | 1 |
+| T0 to T1 | write-mask register to the register-file macros | +1,008 | - |
+| T1 to R1 | macro read data to the slice AND | +1,390 | 4 |
+| R1 to R2 | override row mask to the module vector | +1,218 | 12 |
+| R2 to P4 | priority encoder levels | +1,302 | 10 |
+| P4 to G | module results to the global index | +1,222 | 13 |
+| G to A1 | lookup context to the action memory address | +1,481 | - |
+| A1 to A2 | action index to the action read register | +1,266 | 10 |
+| Update engine | queue head to the readback stride counter | +860 | 19 |
+| Register block | AXI read address to read data | +758 | 11 |
+| Range bank | AXI write address to the shadow bounds | +695 | 14 |
+| Outputs | engine queue head to key_ready_o | +679 | 12 |
 
 ## Known issues
 
-Each line names a missing check or feature, or a weakness, and its reason.
-Tests listed in `dv/known_failures.txt` would run in CI and be reported as
-known failures; the list is empty.
+Each line names a missing check or feature, a missed target or a weakness,
+and its reason. Tests listed in `dv/known_failures.txt` would run in CI and
+be reported as known failures; the list is empty.
 
-- Mutant rows of the units tested only at the top level (front end, range
-  checkers, stride tables, resolver, control registers) need a full-size
-  top-level build each, so they run only in `make mutants`, outside CI. Of
-  them, m1, m2, m3, m4, m20 and m22 were run and killed. m10 (extra table reads
-  of a bank the key does not search) survived its test, and its eqy proof on
-  the formal-size top level did not finish. m24 and m25 (reset values of hit
-  flags read only with the lookup's valid bit) survived their test, and their
-  eqy runs on the resolver failed on the mutated register itself, which eqy
-  matches by name, so they stand as survivors with no proof yet. m5, m9, m11, m15, m18, m28, m32,
-  m33 and m34 have not been run.
-- Mutant m30 (reset value of the readback tap bit) is waived: the tap bit is
-  read only together with tap valid. Mutants m26 and m27 were proved
-  equivalent with eqy. The other rows of the reduction, update engine and
-  wrapper units run in CI and are killed.
-- The gate-level test of review finding 8 (a rule rewritten with a new action
-  and then deleted, on the synthesized netlist with the macro models) is not
-  built. The macro models are checked at RTL by the `common` bench only.
-- `make formal` (SymbiYosys proof of ordering and update atomicity on the
-  two-bank, three-stride, eight-rule build), `make coverage` and `make pnr`
-  are not built. The formal-size build elaborates in `make elab`, and the
-  update engine bench runs at that size with an atomicity check.
-- Timing is checked before placement only, at the slow corner. Hold, the fast
-  corner and wire delay are not checked.
-- CI takes about 30 minutes here (8 cores), over its ten-minute aim: the two
-  full-size top-level benches take several minutes each to compile, and the
-  mutant rows in CI build their benches again.
+- `make pnr` has not passed. The first attempt, on the layout build of the
+  architecture specification (Section 9) at 40 % core utilization with the
+  port delays referred to the ideal clock, placed the design and finished
+  global routing with no overflow, but after clock tree synthesis setup at WC
+  failed by 80.9 ps at `key_ready_o` (update engine queue head through the
+  slot request) and hold at BC by up to 426 ps at input ports, with 635
+  endpoints still failing after 9,470 hold buffers. The register clock tree
+  arrives 620 to 640 ps after `clk_i`. The port delays now refer to a virtual
+  clock 400 ps after `clk_i` and the utilization is 30 %. A rerun of that
+  stage on the first attempt's placement with the new port reference met setup
+  and hold. The second attempt with these settings was started and stopped
+  before placement ended, so detailed routing, router DRC and sign-off timing
+  after routing have not been run on either attempt.
+- The layout build has 64,527 cells, past the aim of about 40,000. The range
+  bank, register block, reduction, update engine and result buffer do not
+  scale with the build parameters and already exceed 40,000 cells together,
+  so no smaller build keeps every unit. At three IPv4 strides the checker hits
+  are not searched, so the K1 to K2 compare path is not timed in that build.
+- Hold at BC before placement fails on data pins: -25.4 ps at full size
+  (2,996 endpoints) and -31.6 ps at the layout size, from the 40 ps clock
+  uncertainty and the 50 ps hold time of the macros with ideal clocks. These
+  are left to the flow's hold repair after clock tree synthesis.
+- The update atomicity proof is bounded at depth 26. The target is an
+  inductive proof or a depth of 90, which covers one whole Write rule
+  write-back under saturating keys and the lookup behind it. The cost per step
+  doubles from step 22, and neither smtbmc nor abc bmc3 reached further in a
+  CI run. The proof issues no Read rule or DEFAULT_ACTION write. Review
+  findings 4 and 10 are checked by the bound atomicity checker in simulation,
+  not by the proof.
+- The gate-level tests of `make netlist` (reset from X, and `upd:netlist`)
+  passed on the synthesized netlist of the layout build. They have not run on
+  a routed netlist, because no layout attempt reached detailed routing.
+- CI exceeds its half-hour aim. The full-size top and upd benches compile
+  with coverage counters for over 20 minutes each, and every top-level
+  mutant row builds a 128-rule bench of its own. The one `.ci/run` made here
+  ran on a shared machine and had not finished when this was written.
+- m26 (an extra pass of the encoder's pad loop) is proved equivalent by its
+  eqy script in an earlier run. In the runs made here its proof was started
+  and stopped before it ended.
+- `make coverage` has not been run over the final test list. The three bins
+  left empty by the last full run are now targeted by tests, and two of
+  them were seen hit in those tests' own runs.
 - The testbenches write the RAM arrays through the simulation backdoor, which
   slang reports as a second driver, so they are built with Verilator only.
-- The default action is changed only with no key in flight, so its visibility
-  window under traffic (interface specification, Section 9.5) is not tested.
-- Throughput under a saturating update load is exactly 15 keys per 16 cycles,
-  the target, with no margin.
+- Throughput under a saturating update load is 15.015 keys per 16 cycles
+  with at least 15 in every 16-cycle window, against a target of 15, so the
+  margin is small.

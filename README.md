@@ -99,9 +99,9 @@ row says otherwise.
 | Throughput under that update load | at least 15 keys per 16 cycles | 15.015 keys per 16 cycles (6,569 keys in 7,000 cycles), at least 15 in every 16-cycle window | make test (upd:saturate, top:throughput) |
 | Latency of keys accepted after a result stall | exactly 16 cycles | 16 for every key accepted after each of four stalls of 135 to 190 cycles (282 keys each) | make test (top:stall) |
 | Doorbell to commit (W to B handshake, four doorbells back to back) | within 300 cycles | 2 to 6 cycles in IPv4 and IPv6 banks; the fourth write-back ends 972 to 974 cycles after its doorbell | make test (upd:burst4) |
-| Line coverage of `rtl/` | 90 % per unit | 100 % in every unit (889 of 889 lines), CI list with the top and upd benches at 64 rules per module, after the exclusions | make coverage |
+| Line coverage of `rtl/` | 90 % per unit | 100 % in every unit (889 of 889 lines) over the CI list at the shipped size, after the exclusions | make coverage |
 | Branch coverage of `rtl/` | 90 % per unit | 100 % in every unit (276 of 276 branches), same run | make coverage |
-| Cover bins of the test plan | every bin hit | 148 of 151 in that run; the three empty bins were then targeted by upd:default_action, upd:action_rule and upd:irq_clear_race, and the last two hit their bins in their own runs | make coverage |
+| Cover bins of the test plan | every bin hit | 149 of 151 in that run; the two empty bins (WriteAfterAction_C, StatusSetDuringClear_C) are hit by upd:action_rule and upd:irq_clear_race, added after that run, in their own runs at 128 rules per module | make coverage |
 | Order, latency and progress proofs, formal size | complete | order, progress of intake and progress of the engine proved by k-induction (k = 18) | make formal |
 | Update atomicity proof, formal size | depth 90 or induction | bounded, depth 26 | make formal |
 | Mutants | every row killed, equivalent or waived (at most two) | 41 rows: 36 killed, 3 proved equivalent by eqy (m26, m27, m36), 2 waived (m30, m38); see `dv/mutants/README.rst` for the runs | make mutants |
@@ -113,7 +113,7 @@ row says otherwise.
 | Layout: setup at WC after clock tree synthesis, first attempt | 0 ps or more | -80.9 ps at key_ready_o | the flow of make pnr, stopped before detailed routing |
 | Gate-level reset from X, synthesized layout netlist | every control output known | passed, key_ready_o high 4 cycles after reset | make netlist (netlist-reset) |
 | Gate-level update test, synthesized layout netlist | passes | passed: 2,547 results checked against the model, latency 16 for every key, 524 checks of the rewritten rule's action | make netlist (netlist-update) |
-| CI wall time on 8 cores | about 30 minutes | not measured: the one run here, on a machine shared with a layout run, spent over 45 minutes building the two full-size benches with coverage | .ci/run |
+| CI wall time on 8 cores | about 30 minutes | not measured to the end: the one run here, on a shared machine, took 65 minutes to reach the formal proofs, most of it compiling the full-size update bench | .ci/run |
 
 The worst setup path of each stage of the shipped build at WC before
 placement, from the same `make synth` run, is given below. Cells counts the
@@ -176,16 +176,20 @@ be reported as known failures; the list is empty.
 - The gate-level tests of `make netlist` (reset from X, and `upd:netlist`)
   passed on the synthesized netlist of the layout build. They have not run on
   a routed netlist, because no layout attempt reached detailed routing.
-- CI exceeds its half-hour aim. The full-size top and upd benches compile
-  with coverage counters for over 20 minutes each, and every top-level
-  mutant row builds a 128-rule bench of its own. The one `.ci/run` made here
-  ran on a shared machine and had not finished when this was written.
+- CI exceeds its half-hour aim. In the one `.ci/run` made here, on a shared
+  machine, lint, elab and 123 tests passed with no failure, coverage failed
+  as described below, and the three complete proofs passed after 65 minutes,
+  most of it spent compiling one C++ file of the full-size update bench. The
+  update bench now splits large functions as the lookup bench does. The
+  atomicity proof and the mutant rows had not finished when this was
+  written, and every top-level mutant row builds a 128-rule bench of its own.
 - m26 (an extra pass of the encoder's pad loop) is proved equivalent by its
   eqy script in an earlier run. In the runs made here its proof was started
   and stopped before it ended.
-- `make coverage` has not been run over the final test list. The three bins
-  left empty by the last full run are now targeted by tests, and two of
-  them were seen hit in those tests' own runs.
+- `make coverage` failed in the one CI run made here, on the two cover bins
+  that the tests upd:action_rule and upd:irq_clear_race were then added to
+  reach. Those tests hit their bins in their own runs at 128 rules per
+  module, but `make coverage` has not been run over the final test list.
 - The testbenches write the RAM arrays through the simulation backdoor, which
   slang reports as a second driver, so they are built with Verilator only.
 - Throughput under a saturating update load is 15.015 keys per 16 cycles

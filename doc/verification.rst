@@ -280,14 +280,9 @@ in ``dv/formal/atomicity/README.rst``.
 5 Results
 =========
 
-The figures of Table 4 come from runs of ``make test``, bench by bench, and
-one ``make coverage`` over the CI test list of 117 tests. Every test passed
-and wrote its data file. The top and upd benches were built at 64
-rules per module, top_macro and every unit bench at their sizes of Table 1.
-The shipped build of the top and upd benches was not run for coverage. The figures are after the seven exclusions of
-``dv/coverage/exclusions.txt``. Before them, the register block reached 219
-of 224 lines (97.8 %) and 61 of 62 branches, and every other unit all of its
-lines and branches.
+The figures of Table 4 come from one ``.ci/run`` over the CI test list at the
+shipped size, in which all 123 tests passed and wrote their data files. They
+are after the five exclusions of ``dv/coverage/exclusions.txt``.
 
 .. table:: Table 4. Line and branch coverage by unit
 
@@ -305,21 +300,18 @@ lines and branches.
    Total       889 of 889   276 of 276
    ==========  ===========  ==========
 
-Of the 151 cover bins, 148 were hit, so ``make coverage`` fails on this run. The empty bins are listed in Table 5
-with the stimulus that would fill them.
+Of the 151 cover bins, 149 were hit in that run, so ``make coverage`` failed.
+The two empty bins are listed in Table 5 with the tests added afterwards to
+reach them. Each hit its bin in its own run at 128 rules per module, and
+``make coverage`` has not yet been run over the list that includes them.
 
-.. table:: Table 5. Empty cover bins
+.. table:: Table 5. Bins empty in the last coverage run
 
    ===========================  ===============================================================
-   Cover point                  Stimulus
+   Cover point                  Test added
    ===========================  ===============================================================
-   WriteAfterAction_C           Under saturating keys, Write action on index i and, before it is
-                                written back, Write rule on i. Keys that match the new rule must
-                                return i with the action of the Write rule.
-   StatusSetDuringClear_C       Write 1 to IRQ_STATUS on every cycle while a readback ends or
-                                the queue drains, so that one write meets the event. The bit
-                                must read 1 after that write.
-   DefaultActionUnderTraffic_C  Write DEFAULT_ACTION with missing keys in flight. Keys accepted
-                                16 or more cycles before the W handshake return the old value,
-                                keys accepted after the B handshake the new one.
+   WriteAfterAction_C           upd:action_rule. Under saturating keys, Write action on index i
+                                and, before it is written back, Write rule on i.
+   StatusSetDuringClear_C       upd:irq_clear_race. Writes of 1 to IRQ_STATUS back to back
+                                while the queue drains, so that one write meets the event.
    ===========================  ===============================================================

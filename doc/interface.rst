@@ -62,17 +62,27 @@ The port list is given in Table 2. Widths are for every build.
    res_hit_o           out  1      A rule matched
    res_index_o         out  12     Winning rule index, 0 on a miss
    res_action_o        out  32     Action word of the winner, or the default action
-   s_axi_aw*           in   -      AXI4-Lite write address (awvalid, awready, awaddr[11:0], awprot[2:0])
-   s_axi_w*            in   -      AXI4-Lite write data (wvalid, wready, wdata[31:0], wstrb[3:0])
-   s_axi_b*            out  -      AXI4-Lite write response (bvalid, bready, bresp[1:0])
-   s_axi_ar*           in   -      AXI4-Lite read address (arvalid, arready, araddr[11:0], arprot[2:0])
-   s_axi_r*            out  -      AXI4-Lite read data (rvalid, rready, rdata[31:0], rresp[1:0])
+   s_axi_awvalid_i     in   1      Write address offered
+   s_axi_awready_o     out  1      Write address accepted
+   s_axi_awaddr_i      in   12     Write byte address
+   s_axi_awprot_i      in   3      Ignored
+   s_axi_wvalid_i      in   1      Write data offered
+   s_axi_wready_o      out  1      Write data accepted
+   s_axi_wdata_i       in   32     Write data
+   s_axi_wstrb_i       in   4      Write byte strobes
+   s_axi_bvalid_o      out  1      Write response offered
+   s_axi_bready_i      in   1      Write response taken
+   s_axi_bresp_o       out  2      OKAY (0) or SLVERR (2)
+   s_axi_arvalid_i     in   1      Read address offered
+   s_axi_arready_o     out  1      Read address accepted
+   s_axi_araddr_i      in   12     Read byte address
+   s_axi_arprot_i      in   3      Ignored
+   s_axi_rvalid_o      out  1      Read data offered
+   s_axi_rready_i      in   1      Read data taken
+   s_axi_rdata_o       out  32     Read data
+   s_axi_rresp_o       out  2      OKAY (0) or SLVERR (2)
    irq_o               out  1      Level interrupt
    ==================  ===  =====  =================================================
-
-The AXI signals follow the usual naming with ``_i`` and ``_o`` suffixes, for
-example ``s_axi_awvalid_i`` and ``s_axi_awready_o``. ``awprot`` and ``arprot``
-are ignored.
 
 4 Key layout
 ============
@@ -232,11 +242,12 @@ register with an opcode and an index. Table 5 lists the commands.
    6       Read rule           Readback of INDEX starts (Section 10)             no
    ======  ==================  ================================================  ===========
 
-Every other opcode is unknown. A Write rule is compiled for the mode that its
-bank has after all earlier commands. Write action changes only the action of
-an index and leaves its match pattern and valid bit alone. After a Set bank
-mode, every rule of the bank is invalid and the actions of its indices keep
-their values.
+Every other opcode is unknown. Only Set bank mode uses the BANK and MODE
+fields of DOORBELL. A Write rule is compiled for the mode that its bank has
+after all earlier commands. Write action changes only the action of an index
+and leaves its match pattern and valid bit alone. After a Set bank mode, every
+rule of the bank is invalid and the actions of its indices keep their values.
+This holds also when MODE equals the mode the bank already has.
 
 8.2 Commit and visibility
 -------------------------
@@ -288,7 +299,9 @@ Table 6.
    ====  ==================  ========================================================
 
 Checks are made in the order BAD_OPCODE, BAD_INDEX, then QUEUE_FULL or
-READBACK_BUSY. Set bank mode and Commit checkers ignore INDEX.
+READBACK_BUSY. Set bank mode and Commit checkers ignore INDEX. ERROR_CODE
+changes only at a refusal, so an accepted doorbell, a write to ERROR and an
+access answered with SLVERR for another reason leave it alone.
 
 9 Registers
 ===========
@@ -297,9 +310,11 @@ READBACK_BUSY. Set bank mode and Commit checkers ignore INDEX.
 ----------------
 
 Registers are 32 bits wide at word-aligned offsets of a 4 KB space. One write
-and one read may be in progress at a time, and the slave accepts AW and W in
-either order. Writes take effect in the order of their W handshakes. Table 7
-gives the responses.
+and one read may be in progress at a time. The AW or W handshake of a second
+write never comes before the B handshake of the first, and the AR handshake
+of a second read never before the R handshake of the first. The slave accepts
+AW and W in either order. Writes take effect in the order of their W
+handshakes. Table 7 gives the responses.
 
 .. table:: Table 7. Access outcomes
 
@@ -315,8 +330,11 @@ gives the responses.
    Write of an unmapped or unaligned address   SLVERR      None
    ==========================================  ==========  ======================================
 
-A read and a write of the same register in the same cycle return the value
-before the write.
+A write takes effect no earlier than its W handshake and no later than its B
+handshake. A read of the same register whose AR handshake is on or before that
+W handshake returns the value before the write, one whose AR handshake is
+after the B handshake returns the value after it, and one in between may
+return either.
 
 9.2 Register map
 ----------------
@@ -377,7 +395,7 @@ commands. MODE fields use 0 for IPv4 and 1 for IPv6.
 The staging registers hold the software view of one rule. Address, port and
 protocol values are compared only where their mask bit is 1. When SPORT_USE is
 1 the source port is matched by checker SPORT_CHECKER and PORT_VALUE and
-PORT_MASK for the source port are ignored; DPORT_USE works the same way for
+PORT_MASK for the source port are ignored. DPORT_USE works the same way for
 the destination port. Write rule copies the staging registers as they stand
 when its doorbell is taken, so a later staging write never reaches a committed
 rule. Write action uses ACTION only. Staging registers keep their values after
@@ -388,10 +406,11 @@ a doorbell.
 
 IRQ_STATUS.RB_DONE is set when a readback ends (STATE becomes DONE or
 SUPERSEDED). CMD_ERROR is set whenever a doorbell is answered with SLVERR.
-QUEUE_EMPTY is set when QUEUE_LEVEL falls to 0. A status bit set by the block
-in the same cycle as a write of 1 to it stays set. ``irq_o`` is high while any
-bit is set in both IRQ_STATUS and IRQ_ENABLE. It is driven from a register,
-so it follows a status change by one cycle.
+QUEUE_EMPTY is set when QUEUE_LEVEL falls to 0, but not by a reset. A bit of
+IRQ_STATUS or ERROR that the block sets in the same cycle as a write of 1 to it
+stays set. ``irq_o`` is high while any bit is set in both IRQ_STATUS and
+IRQ_ENABLE. It is driven from a register, so it follows a status change by one
+cycle.
 
 9.5 Default action
 ------------------
@@ -399,7 +418,8 @@ so it follows a status change by one cycle.
 DEFAULT_ACTION is applied to a miss near the end of the pipeline. A key
 accepted 16 or more cycles before the W handshake of a DEFAULT_ACTION write
 returns the old value, and a key accepted after its B handshake returns the
-new one.
+new one. A key accepted in between may return either, and once a miss has
+returned the new value every later miss does.
 
 10 Readback
 ===========
@@ -408,16 +428,21 @@ Read rule returns a rule as it was committed at its Read doorbell. At most one
 readback exists at a time. RB_STATUS.STATE moves from IDLE to BUSY at the
 doorbell and to DONE when the rule has been read. Software then reads the
 readback registers, which keep their content until it writes RB_CTRL.RELEASE,
-and STATE returns to IDLE. A Read rule doorbell while STATE is not IDLE is
-refused with READBACK_BUSY. RELEASE has no effect while STATE is BUSY.
+and STATE returns to IDLE. RELEASE returns STATE to IDLE from DONE or
+SUPERSEDED and has no effect in IDLE or BUSY. A Read rule doorbell while STATE
+is not IDLE is refused with READBACK_BUSY. The readback registers hold the rule
+only in state DONE. In the other states they read with OKAY and undefined
+content.
 
 A readback first waits until every older queued command for the same bank and
 row, and every older Set bank mode of the bank, has been written back. If,
-while it is BUSY, a younger command for the same bank and row, or a younger
-Set bank mode of the bank, becomes due for write-back, the readback ends with
-STATE SUPERSEDED, so that it never holds up rule updates. Software then reads
-no fields and may retry. Only the bank and the row are compared, so index
-``{b, 1, r}`` in IPv4 mode supersedes a readback of ``{b, 0, r}``.
+while it is BUSY, a younger command for the same bank and row, or a younger Set
+bank mode of the bank, becomes due for write-back, the readback ends with STATE
+SUPERSEDED, so that it never holds up rule updates. Software then reads no
+fields, writes RELEASE and may retry. Commands on other rows, and Set bank mode
+of the other bank, never end a readback. Only the bank and the row are
+compared, so index ``{b, 1, r}`` in IPv4 mode supersedes a readback of
+``{b, 0, r}``.
 
 The readback registers present the rule in the staging layout, with every
 value bit under a 0 mask bit read as 0. A port that was matched by a checker
@@ -437,33 +462,60 @@ target.
 11 Requests that meet
 =====================
 
-Table 9 gives the outcome wherever two requests meet on one address or
-resource.
+Table 9 gives the outcome, or the freedom of order, wherever two requests
+meet on one address or resource.
 
 .. table:: Table 9. Meeting requests
 
-   =================================================  =====================================================
-   Case                                               Outcome
-   =================================================  =====================================================
-   Doorbell and a staging write                       Writes are taken one at a time in W-handshake order.
-                                                      The doorbell uses the staging values of every write
-                                                      taken before it and none taken after it.
-   Shadow-bound write and Commit checkers             Likewise by order. A shadow write after the commit
-                                                      reaches the active set only at the next commit.
-   Read rule and a later command on the same index    The readback returns the rule as committed at the Read
-                                                      doorbell, or ends SUPERSEDED (Section 10).
-   Two commands on one index                          Applied in doorbell order. The youngest Write rule or
-                                                      Delete rule decides matching; the youngest Write rule
-                                                      or Write action decides the action.
-   Set bank mode and queued commands of that bank     Older commands of the bank cease to match at the
-                                                      switch; the bank reads as empty until rewritten.
-   Set bank mode and lookups in flight                Lookups accepted before the switch finish on the old
-                                                      mode; later ones use the new mode. The other bank
-                                                      keeps serving throughout.
-   AXI read and write of one register, same cycle     The read returns the value before the write.
-   Doorbell while a command is being written back     Commits at once if an entry is free.
-   Key and update slot                                A table write or probe only uses a cycle with no key.
-   =================================================  =====================================================
+   ==================================================  ============================================================
+   Case                                                Outcome
+   ==================================================  ============================================================
+   Doorbell and a staging write                        Writes are taken one at a time in W-handshake order. The
+                                                       doorbell uses the staging values of every write taken before
+                                                       it and none taken after it.
+   Shadow-bound write and Commit checkers              Likewise by order. A shadow write after the commit reaches
+                                                       the active set only at the next commit.
+   AXI read and write of one register                  Value before the write up to its W handshake, after it from
+                                                       its B handshake, either in between (Section 9.1).
+   Two writes, or two reads                            The second is not accepted before the response of the first
+                                                       (Section 9.1).
+   Key and a command on a rule it could match          The key sees the whole rule before or after the command, as
+                                                       the window of Section 8.2 allows, never a mixture.
+   Key and Commit checkers                             The key uses either every old bound or every new bound of
+                                                       both checker sets (Section 8.2).
+   Miss and a DEFAULT_ACTION write                     Old or new value within the window of Section 9.5, never the
+                                                       old value after a miss has returned the new one.
+   Two commands on one index                           Applied in doorbell order. The youngest Write rule or Delete
+                                                       rule decides matching. The youngest Write rule or Write
+                                                       action decides the action.
+   Queue command while every entry is occupied         Refused with QUEUE_FULL and no effect. Read rule and Commit
+                                                       checkers need no entry, so a full queue never refuses them.
+   Doorbell while a command is being written back      Commits at once if an entry is free.
+   Set bank mode and queued commands of that bank      Older commands of the bank cease to match at the switch. The
+                                                       bank reads as empty until rewritten. Younger commands are
+                                                       checked and compiled for the new mode.
+   Set bank mode and lookups in flight                 Lookups accepted before the switch finish on the old mode,
+                                                       later ones use the new mode. The other bank keeps serving
+                                                       throughout.
+   Read rule and a later command on the same bank and  The readback returns the rule as committed at the Read
+   row, or a later Set bank mode of the bank           doorbell, or ends SUPERSEDED (Section 10).
+   Read rule and an older queued command on the same   The readback waits for its write-back and returns the rule
+   bank and row                                        with the command applied.
+   Read rule while a readback exists                   Refused with READBACK_BUSY in BUSY, DONE and SUPERSEDED.
+   RELEASE and a readback in BUSY or IDLE              No effect.
+   Status bit set by the block and a write of 1 to it  The bit stays set (Section 9.4).
+   in one cycle
+   Key and update slot                                 A table write or probe only uses a cycle with no key.
+   Reset and a key offered or in flight                No key is accepted in reset. Keys accepted before it produce
+                                                       no result.
+   Reset and a result waiting with res_ready_i low     res_valid_o falls with the reset and the result is never
+                                                       offered again.
+   Reset and an AXI transfer in progress               The transfer is abandoned with no response. It leaves no
+                                                       visible effect, because reset clears every register and
+                                                       every rule is invalid after it.
+   Doorbell before initialization ends                 Taken, with its B response after initialization (Section
+                                                       12).
+   ==================================================  ============================================================
 
 12 Reset and initialization
 ===========================
@@ -475,13 +527,14 @@ port accepts a transfer.
 
 Reset empties the pipeline, the result buffer and the command queue, ends any
 readback (STATE IDLE), returns both banks to IPv4 mode and clears every
-register to its reset value. Keys in flight produce no result. The rule
-tables and the action memory are not reset. After reset the block writes every
-valid bit to 0, which takes a few cycles, and ``key_ready_o`` stays low until
-that is done (STATUS.INIT_DONE). An AXI access may be made in the first cycle
-after reset ends. A doorbell taken before initialization ends gets its B
-response after it. After reset every rule reads as invalid and every action
-is undefined until written.
+register to its reset value. Keys in flight produce no result. The rule tables
+and the action memory are not reset. After reset the block writes every valid
+bit to 0, which takes a few cycles, and ``key_ready_o`` stays low until that is
+done (STATUS.INIT_DONE). A master may offer a key or an AXI transfer in the
+first cycle after ``rst_ni`` rises. The AXI handshake follows once the internal
+reset has ended, and the key handshake once initialization has ended. A
+doorbell taken before initialization ends gets its B response after it. After
+reset every rule reads as invalid and every action is undefined until written.
 
 13 Simulation backdoor
 ======================

@@ -315,3 +315,90 @@ reach them. Each hit its bin in its own run at 128 rules per module, and
    StatusSetDuringClear_C       upd:irq_clear_race. Writes of 1 to IRQ_STATUS back to back
                                 while the queue drains, so that one write meets the event.
    ===========================  ===============================================================
+
+6 Requirements trace
+====================
+
+Table 7 traces each requirement of the block to the section that states it
+and to the test, proof or target that checks it. Interface and Architecture
+name the two specifications, Verification this plan, and Mutants the notes in
+``dv/mutants``. Where a check is missing or short of its target, the row says
+so. The outcome of each run is given in Section 5 and in the README.
+
+.. table:: Table 7. Requirements trace
+
+   ==================================  ====================  ======================================================
+   Requirement                         Specification         Check
+   ==================================  ====================  ======================================================
+   4,096 IPv4, 2,048 IPv6 or 2,048     Interface 2, 6.2      top:random_full (4,096 IPv4), top:mixed (2,048 plus
+   plus 1,024 mixed rules in two                             1,024). No test fills both banks with 2,048 IPv6
+   banks                                                     rules.
+   StrideBV with 4-bit strides,        Architecture 1, 3     reduce:random, reduce_full:random, top:random_full
+   modules of 1,024 rules, degree-4
+   encoders, parallel arrangement
+   Key of 136 or 328 bits in 34 or 82  Interface 4, 5        top:selfcheck (stride compiler against the model),
+   strides                                                   top:prefix, top:frontdoor_v6
+   16 range checkers per port field,   Interface 6.1, 6.3    top:full_range, top:multi_checker, top:frontdoor_v4
+   a port matched by value and mask
+   or by one checker
+   Double-buffered bounds taking       Interface 6.3, 8.2    upd:commit_shadow, upd:random_gaps against the prefix
+   effect atomically                                         rule. Not in a proof, because the formal build
+                                                             searches no checker hit.
+   Lower index wins, 32-bit action,    Interface 6.2, 9.5    top:index_edges, reduce:prio_random, top:empty,
+   default action on a miss                                  upd:default_action
+   Bank mode set at run time, one      Interface 8.1, 11     top:bank_switch, upd:bank_switch, upd:mode_queued
+   bank switched while the other
+   serves
+   Key stream with type, flag and      Interface 3, 7        Scoreboard of every top-level test, order.sby
+   tag, results in order with the tag
+   Intake only while the result        Interface 7.1, 7.2    top:stall, order.sby
+   buffer has room, stalls never
+   stretch latency
+   Latency of exactly 16 cycles with   Interface 7.2         Every result taken with res_ready_i high since
+   a full table and saturating                               acceptance, in every top-level test. top:latency,
+   updates                                                   top:throughput and upd:saturate require it of every
+                                                             key.
+   At least 15 keys in 16 cycles       Interface 7.1         top:throughput, upd:saturate, upd:bubbles,
+   under that update load                                    progress_intake.sby
+   Rule commits within 300 cycles of   Interface 8.2, 8.3    upd:burst4. Every update-bench test also requires the
+   its doorbell                                              B response within 8 cycles of W.
+   A lookup racing an update sees the  Interface 8.2         Prefix check of the update bench in every test,
+   whole old or the whole new rule                           upd:burst4, upd:override_race.
+                                                             atomicity/macl_atomicity.sby is bounded at depth 26,
+                                                             short of one write-back.
+   Update engine: column writes,       Architecture 6        engine:random, engine:four_writes, upd:random_gaps,
+   valid bit cleared first and set                           progress_engine.sby
+   last, reserved and idle slots
+   Registers, command queue and        Interface 8, 9, 10    upd:regmap, upd:errors, upd:burst4,
+   readback of any rule over                                 upd:readback_fields, upd:read_supersede, upd:irq
+   AXI4-Lite
+   Outcome or freedom of order         Interface 11          The rows of Table 3 for Section 11. Reset against an
+   wherever requests meet                                    open AXI handshake or a waiting result has no test.
+   /0 and /128 prefixes                Interface 6.1         top:prefix
+   Range of 0 to 65,535 against a      Interface 6.1, 6.3    top:full_range
+   don't-care checker
+   A key hitting several checkers      Interface 6.3         top:multi_checker
+   Every rule matching                 Interface 6.1         top:all_match
+   Reset alone, in mid-traffic, and    Interface 12          top:reset, upd:reset_mid, upd:reset_ready
+   an access in the first cycle after
+   it
+   No port accepts a transfer in       Interface 12          Result monitor of every top-level test while rst_ni is
+   reset                                                     low, upd:reset_mid for AXI until two edges after it
+                                                             rises
+   Proofs of ordering and atomicity    Verification 4        make formal. Order and progress complete, atomicity
+   with two banks, three strides and                         bounded at depth 26.
+   eight rules
+   Coverage of 90 % of lines and       Verification 2, 5     make coverage. It failed on two cover bins in the last
+   branches, cover points of the test                        full run (Section 5).
+   plan
+   30 mutants, each killed,            Mutants 1             make mutants
+   equivalent or waived
+   Lint and elaboration of every       README                make lint, make elab
+   shipped build
+   533 MHz on ASAP7, synthesis and     Architecture 8, 9     make synth met setup at WC before placement. make pnr
+   layout                                                    has not passed (known issues of the README).
+   Netlist test and reset from X       Verification 1        make netlist on the synthesized netlist of the layout
+                                                             build, not on a routed one
+   Review of the plan with failing     Design review 2       Each finding names its test or run
+   cases
+   ==================================  ====================  ======================================================

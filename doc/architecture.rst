@@ -221,6 +221,9 @@ Table 4 lists the memories and the ASAP7 macros behind the wrappers.
    Action memory             4,096 x 32                   macl_ram_1rw          2 fakeram7_2048x39
    ========================  ===========================  ====================  ================================
 
+Each table has 16 words for the stride values and a seventeenth word that
+holds all ones, which the probes of a readback read (Section 7).
+
 A wrapper uses a behavioral array in simulation, and the macros when
 ``SYNTHESIS`` or ``MACL_MACRO_MODELS`` is defined and the array exceeds 4,096
 bits. The macro simulation models in ``rtl/models`` are written to the
@@ -255,11 +258,12 @@ exceed 40,000 cells, so no reduced build that keeps every unit is smaller.
 
 At three IPv4 strides the checker hit bits are not part of the searched key.
 The hit outputs of ``macl_range_bank`` then have no load. Its bound registers
-and compare logic are kept in its own hierarchy and are placed and routed, but
-the K1 to K2 compare path is not timed in this build.
+and compare logic are kept in its own hierarchy, so they are laid out with the
+rest, but the K1 to K2 compare path is not timed in this build.
 
 Port delays are budgets at the registers. They refer to a virtual clock that
 arrives 400 ps after ``clk_i``, within the 400 to 650 ps that the register
-clock tree of the layout build takes, and the integrating design is expected
-to balance its own tree to that delay. Before clock tree synthesis the same 400 ps is the ideal latency of the
-core clock, so the port budgets are the same at every stage.
+clock tree of the layout build takes, and the integrating design is expected to
+balance its own tree to that delay. Before clock tree synthesis the same 400 ps
+is the ideal latency of the core clock, so the port budgets are the same at
+every stage.

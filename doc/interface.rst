@@ -264,8 +264,7 @@ handshake. A key accepted on or before edge w-2 never sees the command. A key
 accepted on or after edge b always sees it. A key accepted between them may see
 it or not, subject to the prefix rule. The doorbell's B response follows its W
 handshake within 8 cycles once the block is initialized and ``s_axi_bready_i``
-is high, so every command
-commits well within the 300-cycle update target.
+is high, so every command commits well within the 300-cycle update target.
 
 8.3 Queue and write-back
 ------------------------
@@ -385,9 +384,9 @@ The registers are listed in Table 8.
    ======  ==================  ======  ==========  ===============================================
 
 Every offset not listed is unmapped, and register bits not listed read 0 and
-ignore writes. STATUS.BUSY is 1 while the queue holds an
-entry or RB_STATE is BUSY. BANKn_MODE is the mode after all committed
-commands. MODE fields use 0 for IPv4 and 1 for IPv6.
+ignore writes. STATUS.BUSY is 1 while the queue holds an entry or RB_STATE is
+BUSY. BANKn_MODE is the mode after all committed commands. MODE fields use 0
+for IPv4 and 1 for IPv6.
 
 9.3 Staging registers
 ---------------------

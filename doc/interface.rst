@@ -190,6 +190,10 @@ the following hold:
 * a result credit is free,
 * no forced bubble is being inserted in this cycle.
 
+A CTRL write takes effect on ``key_ready_o`` in the cycle in which its B
+response is first offered, so no key is accepted from that cycle on after a
+write that clears INTAKE_EN.
+
 The credit pool holds 17 credits, equal to the depth of the result buffer. A
 credit is taken when a key is accepted and returned on the edge where its
 result is taken at the result port.
@@ -300,7 +304,10 @@ Table 6.
 Checks are made in the order BAD_OPCODE, BAD_INDEX, then QUEUE_FULL or
 READBACK_BUSY. Set bank mode and Commit checkers ignore INDEX. ERROR_CODE
 changes only at a refusal, so an accepted doorbell, a write to ERROR and an
-access answered with SLVERR for another reason leave it alone.
+access answered with SLVERR for another reason leave it alone. QUEUE_LEVEL
+rises only at an accepted queue command, so a queue command that follows a
+read of QUEUE_LEVEL below QueueDepth, with no other doorbell between them, is
+never refused with QUEUE_FULL.
 
 9 Registers
 ===========

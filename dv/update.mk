@@ -17,7 +17,8 @@ upd_TOP   := tb_update
 upd_SRCS   = -f rtl/macl.f $(UPD_TB) $(abspath $(UPD_C)) \
              -CFLAGS -I$(abspath sw) -CFLAGS -I$(abspath dv/model) $(BIND_SRCS)
 upd_FLAGS := dv/coverage/coverage_top.vlt --output-split-cfuncs 5000
-upd_DEPS  := $(UPD_TB) $(UPD_C) dv/model/macl_model.h sw/macl_regs.h
+upd_DEPS  := $(UPD_TB) $(UPD_C) dv/model/macl_model.h sw/macl_regs.h \
+             dv/tb/update/macl_upd_regs_tests.svh
 
 # A netlist run compiles these sources, without the backdoor and the bound
 # checkers, with +define+MACL_NETLIST and the netlist's size as -G

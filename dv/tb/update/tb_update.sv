@@ -2691,6 +2691,9 @@ module tb_update #(
     regs.write_named("IRQ_ENABLE", 0);
   endtask
 
+  // Register, AXI and reset tests
+  `include "dv/tb/update/macl_upd_regs_tests.svh"
+
   // ==========================================================================
   // Dispatcher
   // ==========================================================================
@@ -2732,7 +2735,7 @@ module tb_update #(
       "bubbles":         test_bubbles();
       "action_rule":     test_action_rule();
       "irq_clear_race":  test_irq_clear_race();
-      default:           fail($sformatf("unknown test %s", test_name));
+      default:           run_regs_test(test_name);
     endcase
     finish_test();
   end

@@ -14,12 +14,30 @@ RTL_F     := rtl/macl.f
 MODELS_F  := rtl/models/models.f
 WAIVERS   := rtl/lint/verilator_waivers.vlt
 
+# C++ levels. The testbench initial blocks become coroutines of tens of
+# thousands of lines, which gcc takes minutes to build at -O1 and above, and
+# the tests are short, so the model is compiled at -O0 and only the Verilator
+# runtime at -O2. Under a make jobserver Verilator passes no -j to its own
+# make, so the compiles of every bench share the slots of one parallel make.
+SIM_OPT   ?= -O0
+SIM_CXX   := -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
+
+# ccache, where installed, serves the runtime objects that every bench shares
+# and the files that a one-line change leaves unchanged. It reads the
+# precompiled headers only with -fpch-preprocess and these sloppiness options,
+# and the base folder makes the absolute paths of a tree copy match.
+ifneq ($(shell command -v ccache 2> /dev/null),)
+SIM_CXX   += -MAKEFLAGS OBJCACHE=ccache -CFLAGS -fpch-preprocess
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+export CCACHE_BASEDIR    := $(CURDIR)
+endif
+
 # Simulation: random initial state, assertions on, line, branch and user
 # coverage written by every test run
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique -O3 \
              --coverage-line --coverage-user dv/coverage/coverage.vlt \
-             --output-split 20000 -j $(JOBS) -CFLAGS -O2
+             --output-split 20000 -j $(JOBS) $(SIM_CXX)
 
 .PHONY: all lint test coverage elab synth pnr mutants clean
 all: lint test elab
@@ -44,6 +62,15 @@ $(BUILD)/sim/$(1)/V$($(1)_TOP): $$(shell cat $(RTL_F) rtl/*/*.f 2>/dev/null | gr
 bench-$(1): $(BUILD)/sim/$(1)/V$($(1)_TOP)
 endef
 $(foreach b,$(BENCHES),$(eval $(call BENCH_RULES,$(b))))
+
+# One target per test, run-<bench>.<test>.<seed>, which starts once its own
+# bench is built
+define TEST_RULE
+.PHONY: run-$(subst :,.,$(1))
+run-$(subst :,.,$(1)): bench-$(firstword $(subst :, ,$(1)))
+	@BUILD=$(BUILD) dv/scripts/run_tests.sh --run $(1)
+endef
+$(foreach t,$(TESTS),$(eval $(call TEST_RULE,$(t))))
 
 # Run a subset with: make test TESTS_FILTER=<regex>
 TESTS_FILTER ?= .

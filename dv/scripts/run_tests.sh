@@ -4,57 +4,86 @@
 # Build benches, run bench:test:seed triples, count results
 # ============================================================================
 set -u
-filter=$1
-shift
 build=${BUILD:-build}
 jobs=${JOBS:-4}
+
+# ----------------------------------------------------------------------------
+# One test, started by make once its bench is built
+# ----------------------------------------------------------------------------
+if [[ ${1:-} == --run ]]; then
+  IFS=: read -r bench test seed <<< "$2"
+  log="$build/logs/${bench}_${test}_${seed}.log"
+  cov="$build/coverage/${bench}_${test}_${seed}.dat"
+  top=$(make --no-print-directory -s print-top-"$bench")
+  bin="$build/sim/$bench/V$top"
+  rm -f "$cov" "$log.status"
+  if [[ ! -x $bin ]]; then
+    echo "FAIL $2 (no binary)" > "$log.status"
+    exit 0
+  fi
+  start=$(date +%s)
+  timeout 900 "$bin" +verilator+seed+"$seed" +verilator+rand+reset+2 +TEST="$test" +SEED="$seed" \
+    +verilator+coverage+file+"$cov" > "$log" 2>&1
+  rc=$?
+  echo "run time $(($(date +%s) - start)) s" >> "$log"
+  if [[ $rc -eq 0 ]] && grep -q "^TEST PASSED" "$log" && ! grep -qE "^TEST FAILED|%Error|Assertion failed" "$log"; then
+    echo "PASS $2" > "$log.status"
+  else
+    echo "FAIL $2 (rc $rc, see $log)" > "$log.status"
+  fi
+  exit 0
+fi
+
+# ----------------------------------------------------------------------------
+# Selected tests, through one make
+# ----------------------------------------------------------------------------
+filter=$1
+shift
 mkdir -p "$build/logs" "$build/coverage"
 
 selected=()
 for t in "$@"; do
   [[ $t =~ $filter ]] && selected+=("$t")
 done
-
-# build each bench once, several at a time
-benches=$(printf '%s\n' "${selected[@]}" | cut -d: -f1 | sort -u)
-build_one() {
-  if make --no-print-directory "bench-$1" > "$build/logs/build_$1.log" 2>&1; then
-    echo "built $1"
-  else
-    echo "build of $1 failed"
-    tail -20 "$build/logs/build_$1.log"
-  fi
-}
-export -f build_one
-export build
-[[ -n $benches ]] && printf '%s\n' $benches | xargs -P 4 -I{} bash -c 'build_one {}'
-
-run_one() {
-  local t=$1 bench test seed bin log top
+for t in "${selected[@]}"; do
   IFS=: read -r bench test seed <<< "$t"
-  log="$build/logs/${bench}_${test}_${seed}.log"
+  rm -f "$build/logs/${bench}_${test}_${seed}.log.status"
+done
+
+# The full-size benches take longest to compile, so their builds are started
+# first. Every compile and every test takes its slot from the one make, which
+# runs each test as soon as its own bench is built.
+first="upd top top_macro engine_med"
+targets=()
+for bench in $first ""; do
+  for t in "${selected[@]}"; do
+    b=${t%%:*}
+    if [[ $b == "$bench" || (-z $bench && " $first " != *" $b "*) ]]; then
+      targets+=("run-${t//:/.}")
+    fi
+  done
+done
+
+start=$(date +%s)
+if [[ ${#targets[@]} -gt 0 ]]; then
+  make --no-print-directory -k -j"$jobs" BUILD="$build" JOBS="$jobs" "${targets[@]}" \
+    > "$build/logs/make.log" 2>&1
+fi
+echo "builds and runs took $(($(date +%s) - start)) s"
+
+for bench in $(printf '%s\n' "${selected[@]}" | cut -d: -f1 | sort -u); do
   top=$(make --no-print-directory -s print-top-"$bench")
-  bin="$build/sim/$bench/V$top"
-  if [[ ! -x $bin ]]; then
-    echo "FAIL $t (no binary)" > "$log.status"
-    return
-  fi
-  local cov="$build/coverage/${bench}_${test}_${seed}.dat"
-  rm -f "$cov"
-  timeout 900 "$bin" +verilator+seed+"$seed" +verilator+rand+reset+2 +TEST="$test" +SEED="$seed" \
-    +verilator+coverage+file+"$cov" > "$log" 2>&1
-  local rc=$?
-  if [[ $rc -eq 0 ]] && grep -q "^TEST PASSED" "$log" && ! grep -qE "^TEST FAILED|%Error|Assertion failed" "$log"; then
-    echo "PASS $t" > "$log.status"
+  if [[ -x "$build/sim/$bench/V$top" ]]; then
+    echo "built $bench"
   else
-    echo "FAIL $t (rc $rc, see $log)" > "$log.status"
+    echo "build of $bench failed"
+    tail -20 "$build/sim/$bench/build.log" 2> /dev/null
   fi
-}
-export -f run_one
-export build
+done
 
-printf '%s\n' "${selected[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}'
-
+# ----------------------------------------------------------------------------
+# Results
+# ----------------------------------------------------------------------------
 # known failures are listed in the README and do not fail the run
 known=dv/known_failures.txt
 pass=0
@@ -63,7 +92,7 @@ xfail=0
 for t in "${selected[@]}"; do
   IFS=: read -r bench test seed <<< "$t"
   st="$build/logs/${bench}_${test}_${seed}.log.status"
-  line=$(cat "$st" 2>/dev/null || echo "FAIL $t (not run)")
+  line=$(cat "$st" 2> /dev/null || echo "FAIL $t (not run)")
   if [[ $line == PASS* ]]; then
     pass=$((pass + 1))
   elif [[ -f $known ]] && grep -qx "$t" <(awk '{print $1}' "$known"); then

@@ -14,11 +14,12 @@ RTL_F     := rtl/macl.f
 MODELS_F  := rtl/models/models.f
 WAIVERS   := rtl/lint/verilator_waivers.vlt
 
-# C++ levels. The testbench initial blocks become coroutines of tens of
-# thousands of lines, which gcc takes minutes to build at -O1 and above, and
-# the tests are short, so the model is compiled at -O0 and only the Verilator
-# runtime at -O2. Under a make jobserver Verilator passes no -j to its own
-# make, so the compiles of every bench share the slots of one parallel make.
+# C++ levels. Constructors, initial code and the testbench coroutines take
+# gcc minutes per file at -O1 and above but seconds at -O0, so the model is
+# compiled at -O0 and the Verilator runtime at -O2. A bench whose tests run
+# longer than its build raises OPT_FAST in its own flags. Under a make
+# jobserver Verilator passes no -j to its own make, so the compiles of every
+# bench share the slots of one parallel make.
 SIM_OPT   ?= -O0
 SIM_CXX   := -MAKEFLAGS OPT_FAST=$(SIM_OPT) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O2
 

@@ -15,11 +15,13 @@ engine_SRCS  := $(ENGINE_SRCS)
 engine_FLAGS := -GRulesPerModule=2 -GV4Strides=3 -GV6Strides=6 -GQueueDepth=4
 engine_DEPS  := $(ENGINE_TB)
 
-# Medium size, full stride counts
+# Medium size, full stride counts. Its tests run longer than its build, so
+# the model is compiled at -O1.
 BENCHES          += engine_med
 engine_med_TOP   := tb_update_engine
 engine_med_SRCS  := $(ENGINE_SRCS)
-engine_med_FLAGS := -GRulesPerModule=64 -GV4Strides=34 -GV6Strides=82 -GQueueDepth=4
+engine_med_FLAGS := -GRulesPerModule=64 -GV4Strides=34 -GV6Strides=82 -GQueueDepth=4 \
+                    -MAKEFLAGS OPT_FAST=-O1
 engine_med_DEPS  := $(ENGINE_TB)
 
 ENGINE_DIRECTED := init basic del_wa wr_wa read_mode_write read_supersede four_writes \

@@ -3,7 +3,7 @@
 # SymbiYosys proofs and the checker bound into the benches
 # ============================================================================
 
-BIND_SRCS += dv/formal/macl_order_sva.sv
+BIND_SRCS += dv/formal/macl_fv_pkg.sv dv/formal/macl_order_sva.sv
 
 SBY            ?= sby
 FORMAL_OUT      = $(BUILD)/formal

@@ -5,6 +5,7 @@
 
 module macl_order_fv
   import macl_pkg::*;
+  import macl_fv_pkg::*;
 #(
     parameter int unsigned RulesPerModule = 2,
     parameter int unsigned V4Strides      = 3,
@@ -12,26 +13,10 @@ module macl_order_fv
     parameter int unsigned BubbleSpacing  = 4,
     parameter int unsigned QueueDepth     = 4
 ) (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic                  key_valid_i,
-    input logic [     KEY_W-1:0] key_data_i,
-    input logic                  key_type_i,
-    input logic                  key_inner_i,
-    input logic [     TAG_W-1:0] key_tag_i,
-    input logic                  res_ready_i,
-    input logic                  s_axi_awvalid_i,
-    input logic [AXI_ADDR_W-1:0] s_axi_awaddr_i,
-    input logic [           2:0] s_axi_awprot_i,
-    input logic                  s_axi_wvalid_i,
-    input logic [AXI_DATA_W-1:0] s_axi_wdata_i,
-    input logic [           3:0] s_axi_wstrb_i,
-    input logic                  s_axi_bready_i,
-    input logic                  s_axi_arvalid_i,
-    input logic [AXI_ADDR_W-1:0] s_axi_araddr_i,
-    input logic [           2:0] s_axi_arprot_i,
-    input logic                  s_axi_rready_i,
-    input logic                  track_i
+    input logic           clk_i,
+    input logic           rst_ni,
+    input macl_fv_drive_t drive_i,
+    input logic           track_i
 );
 
   localparam int unsigned Stages = LATENCY - 1;
@@ -50,81 +35,20 @@ module macl_order_fv
   // ==========================================================================
   // Block under proof
   // ==========================================================================
-  logic                  key_ready_o;
-  logic                  res_valid_o;
-  logic [     TAG_W-1:0] res_tag_o;
-  logic                  res_type_o;
-  logic                  res_inner_o;
-  logic                  res_hit_o;
-  logic [RULE_IDX_W-1:0] res_index_o;
-  logic [  ACTION_W-1:0] res_action_o;
-  logic                  s_axi_awready_o;
-  logic                  s_axi_wready_o;
-  logic                  s_axi_bvalid_o;
-  logic [           1:0] s_axi_bresp_o;
-  logic                  s_axi_arready_o;
-  logic                  s_axi_rvalid_o;
-  logic [AXI_DATA_W-1:0] s_axi_rdata_o;
-  logic [           1:0] s_axi_rresp_o;
-  logic                  irq_o;
+  macl_fv_observe_t observe;
 
-  macl_top #(
+  macl_top_fv #(
       .RulesPerModule(RulesPerModule),
       .V4Strides     (V4Strides),
       .V6Strides     (V6Strides),
       .BubbleSpacing (BubbleSpacing),
       .QueueDepth    (QueueDepth)
-  ) u_dut (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .key_valid_i    (key_valid_i),
-      .key_ready_o    (key_ready_o),
-      .key_data_i     (key_data_i),
-      .key_type_i     (key_type_i),
-      .key_inner_i    (key_inner_i),
-      .key_tag_i      (key_tag_i),
-      .res_valid_o    (res_valid_o),
-      .res_ready_i    (res_ready_i),
-      .res_tag_o      (res_tag_o),
-      .res_type_o     (res_type_o),
-      .res_inner_o    (res_inner_o),
-      .res_hit_o      (res_hit_o),
-      .res_index_o    (res_index_o),
-      .res_action_o   (res_action_o),
-      .s_axi_awvalid_i(s_axi_awvalid_i),
-      .s_axi_awready_o(s_axi_awready_o),
-      .s_axi_awaddr_i (s_axi_awaddr_i),
-      .s_axi_awprot_i (s_axi_awprot_i),
-      .s_axi_wvalid_i (s_axi_wvalid_i),
-      .s_axi_wready_o (s_axi_wready_o),
-      .s_axi_wdata_i  (s_axi_wdata_i),
-      .s_axi_wstrb_i  (s_axi_wstrb_i),
-      .s_axi_bvalid_o (s_axi_bvalid_o),
-      .s_axi_bready_i (s_axi_bready_i),
-      .s_axi_bresp_o  (s_axi_bresp_o),
-      .s_axi_arvalid_i(s_axi_arvalid_i),
-      .s_axi_arready_o(s_axi_arready_o),
-      .s_axi_araddr_i (s_axi_araddr_i),
-      .s_axi_arprot_i (s_axi_arprot_i),
-      .s_axi_rvalid_o (s_axi_rvalid_o),
-      .s_axi_rready_i (s_axi_rready_i),
-      .s_axi_rdata_o  (s_axi_rdata_o),
-      .s_axi_rresp_o  (s_axi_rresp_o),
-      .irq_o          (irq_o)
+  ) u_fv (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .drive_i  (drive_i),
+      .observe_o(observe)
   );
-
-
-  // Reset in the first cycle, free afterwards. Only the harness relies on
-  // an initial value.
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) assume (!rst_ni);
-  end
 
   // ==========================================================================
   // Observed events
@@ -140,21 +64,21 @@ module macl_order_fv
   logic         [31:0] buffer_wr;
   sent_t               offered;
 
-  assign rst_n        = u_dut.rst_n;
-  assign accept       = key_valid_i && key_ready_o;
-  assign pop          = res_valid_o && res_ready_i;
-  assign push         = u_dut.u_resolver.u_result_fifo.push_i;
-  assign pushed       = u_dut.u_resolver.u_result_fifo.data_i;
-  assign buffer_full  = u_dut.u_resolver.u_result_fifo.full_o;
-  assign buffer_level = 32'(u_dut.u_resolver.u_result_fifo.level_o);
-  assign buffer_rd    = 32'(u_dut.u_resolver.u_result_fifo.rd_ptr_q);
-  assign buffer_wr    = 32'(u_dut.u_resolver.u_result_fifo.wr_ptr_q);
+  assign rst_n        = u_fv.u_dut.rst_n;
+  assign accept       = drive_i.key_valid && observe.key_ready;
+  assign pop          = observe.res_valid && drive_i.res_ready;
+  assign push         = u_fv.u_dut.u_resolver.u_result_fifo.push_i;
+  assign pushed       = u_fv.u_dut.u_resolver.u_result_fifo.data_i;
+  assign buffer_full  = u_fv.u_dut.u_resolver.u_result_fifo.full_o;
+  assign buffer_level = 32'(u_fv.u_dut.u_resolver.u_result_fifo.level_o);
+  assign buffer_rd    = 32'(u_fv.u_dut.u_resolver.u_result_fifo.rd_ptr_q);
+  assign buffer_wr    = 32'(u_fv.u_dut.u_resolver.u_result_fifo.wr_ptr_q);
 
   always_comb begin
-    offered.valid = key_valid_i;
-    offered.tag   = key_tag_i;
-    offered.ktype = key_type_i;
-    offered.inner = key_inner_i;
+    offered.valid = drive_i.key_valid;
+    offered.tag   = drive_i.key_tag;
+    offered.ktype = drive_i.key_type;
+    offered.inner = drive_i.key_inner;
   end
 
   // ==========================================================================
@@ -232,7 +156,7 @@ module macl_order_fv
   // Result buffer slot of the tracked key once written
   always_comb begin
     track_slot = PtrW'((buffer_rd + 32'(ahead_q)) % Depth);
-    track_word = u_dut.u_resolver.u_result_fifo.mem_q[track_slot];
+    track_word = u_fv.u_dut.u_resolver.u_result_fifo.mem_q[track_slot];
     track_stage = (age_q == '0) ? '0 : age_q - 1'b1;
     track_entry = sent_q[track_stage];
     older_in_flight = '0;
@@ -254,11 +178,11 @@ module macl_order_fv
       // never more results owed than the buffer holds
       assert (!(push && buffer_full));
       assert (owed_q <= CountW'(Depth));
-      if (key_ready_o) assert (owed_q < CountW'(Depth));
+      if (observe.key_ready) assert (owed_q < CountW'(Depth));
 
       // credits and buffer pointers, for the induction
       assert (32'(owed_q) == buffer_level + 32'(in_flight));
-      assert (u_dut.u_frontend.credits_q == CountW'(Depth) - owed_q);
+      assert (u_fv.u_dut.u_frontend.credits_q == CountW'(Depth) - owed_q);
       assert (buffer_rd < Depth);
       assert (buffer_wr == (buffer_rd + buffer_level) % Depth);
 
@@ -266,13 +190,13 @@ module macl_order_fv
       if (pop) assert (owed_q != '0);
       if (track_done) begin
         assert (age_q == AgeW'(LATENCY));
-        assert (res_tag_o == track_key_q.tag);
-        assert (res_type_o == track_key_q.ktype);
-        assert (res_inner_o == track_key_q.inner);
+        assert (observe.res_tag == track_key_q.tag);
+        assert (observe.res_type == track_key_q.ktype);
+        assert (observe.res_inner == track_key_q.inner);
       end
 
       // offered from 16 cycles after acceptance when nothing is ahead
-      if (tracked_q && ahead_q == '0 && age_q == AgeW'(LATENCY)) assert (res_valid_o);
+      if (tracked_q && ahead_q == '0 && age_q == AgeW'(LATENCY)) assert (observe.res_valid);
 
       // tracked key in the pipeline or in its buffer slot
       if (tracked_q) assert (age_q != '0 && age_q <= AgeW'(LATENCY));

@@ -8,6 +8,7 @@
 module macl_order_sva
   import macl_pkg::*;
   import macl_update_pkg::*;
+  import macl_fv_pkg::*;
 #(
     parameter int unsigned V4Strides     = macl_pkg::V4_STRIDES,
     parameter int unsigned V6Strides     = macl_pkg::V6_STRIDES,
@@ -51,15 +52,10 @@ module macl_order_sva
     input logic           probe_i
 );
 
-  // Bounds, in slots unless noted
-  localparam int unsigned RuleSlots = STRIDE_VALUES + 1;
-  localparam int unsigned OtherSlots = 2;
-  localparam int unsigned FirstProbe = QueueDepth * STRIDE_VALUES;
-  localparam int unsigned NextProbe = STRIDE_VALUES;
-  localparam int unsigned V4Probes = V4Strides * STRIDE_VALUES + 1;
-  localparam int unsigned V6Probes = V6Strides * STRIDE_VALUES + 1;
-  localparam int unsigned TailCycles = 6;
-  localparam int unsigned SlotWait = (BubbleSpacing > 4) ? BubbleSpacing - 1 : 3;
+  localparam int unsigned FirstProbe = first_probe(QueueDepth);
+  localparam int unsigned V4Probes = probe_count(V4Strides);
+  localparam int unsigned V6Probes = probe_count(V6Strides);
+  localparam int unsigned SlotWait = slot_wait(BubbleSpacing);
   localparam int unsigned Depth = RESULT_DEPTH;
   localparam int unsigned Pipe = LATENCY - 1;
 
@@ -167,9 +163,9 @@ module macl_order_sva
   end
 
   `MACL_ASSERT(RuleReleased_A,
-               head_valid_i && head_op_i == ENTRY_WRITE_RULE |-> head_slots_q < SlotW'(RuleSlots))
+               head_valid_i && head_op_i == ENTRY_WRITE_RULE |-> head_slots_q < SlotW'(RULE_SLOTS))
   `MACL_ASSERT(OtherReleased_A,
-               head_valid_i && head_op_i != ENTRY_WRITE_RULE |-> head_slots_q < SlotW'(OtherSlots))
+               head_valid_i && head_op_i != ENTRY_WRITE_RULE |-> head_slots_q < SlotW'(OTHER_SLOTS))
 
   // ==========================================================================
   // Slot supply and intake
@@ -219,8 +215,8 @@ module macl_order_sva
   `MACL_ASSERT(FirstProbe_A, rb_busy && probes_q == '0 |-> rb_wait_q <= SlotW'(FirstProbe))
   `MACL_ASSERT(
       NextProbe_A,
-      rb_busy && probes_q != '0 && probes_q < probe_total |-> rb_wait_q <= SlotW'(NextProbe))
-  `MACL_ASSERT(ReadbackEnds_A, rb_busy |-> tail_q < SlotW'(TailCycles))
+      rb_busy && probes_q != '0 && probes_q < probe_total |-> rb_wait_q <= SlotW'(NEXT_PROBE))
+  `MACL_ASSERT(ReadbackEnds_A, rb_busy |-> tail_q < SlotW'(TAIL_CYCLES))
 
 endmodule
 

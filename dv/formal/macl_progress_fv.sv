@@ -6,6 +6,7 @@
 module macl_progress_fv
   import macl_pkg::*;
   import macl_update_pkg::*;
+  import macl_fv_pkg::*;
 #(
     parameter int unsigned RulesPerModule = 2,
     parameter int unsigned V4Strides      = 3,
@@ -15,36 +16,15 @@ module macl_progress_fv
     parameter bit          CheckIntake    = 1'b1,
     parameter bit          CheckEngine    = 1'b1
 ) (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic                  key_valid_i,
-    input logic [     KEY_W-1:0] key_data_i,
-    input logic                  key_type_i,
-    input logic                  key_inner_i,
-    input logic [     TAG_W-1:0] key_tag_i,
-    input logic                  res_ready_i,
-    input logic                  s_axi_awvalid_i,
-    input logic [AXI_ADDR_W-1:0] s_axi_awaddr_i,
-    input logic [           2:0] s_axi_awprot_i,
-    input logic                  s_axi_wvalid_i,
-    input logic [AXI_DATA_W-1:0] s_axi_wdata_i,
-    input logic [           3:0] s_axi_wstrb_i,
-    input logic                  s_axi_bready_i,
-    input logic                  s_axi_arvalid_i,
-    input logic [AXI_ADDR_W-1:0] s_axi_araddr_i,
-    input logic [           2:0] s_axi_arprot_i,
-    input logic                  s_axi_rready_i
+    input logic           clk_i,
+    input logic           rst_ni,
+    input macl_fv_drive_t drive_i
 );
 
-  // Bounds, in slots unless noted
-  localparam int unsigned RuleSlots = STRIDE_VALUES + 1;
-  localparam int unsigned OtherSlots = 2;
-  localparam int unsigned FirstProbe = QueueDepth * STRIDE_VALUES;
-  localparam int unsigned NextProbe = STRIDE_VALUES;
-  localparam int unsigned V4Probes = V4Strides * STRIDE_VALUES + 1;
-  localparam int unsigned V6Probes = V6Strides * STRIDE_VALUES + 1;
-  localparam int unsigned TailCycles = 6;
-  localparam int unsigned SlotWait = (BubbleSpacing > 4) ? BubbleSpacing - 1 : 3;
+  localparam int unsigned FirstProbe = first_probe(QueueDepth);
+  localparam int unsigned V4Probes = probe_count(V4Strides);
+  localparam int unsigned V6Probes = probe_count(V6Strides);
+  localparam int unsigned SlotWait = slot_wait(BubbleSpacing);
   localparam int unsigned Depth = RESULT_DEPTH;
   localparam int unsigned Stages = LATENCY - 1;
   localparam int unsigned ProbeDepth = STAGE_R2 - STAGE_K3 + 1;
@@ -53,88 +33,27 @@ module macl_progress_fv
   localparam int unsigned CountW = $clog2(Depth + 1);
   localparam int unsigned SlotW = $clog2(FirstProbe + 2);
   localparam int unsigned ProbeW = $clog2(V6Probes + 2);
-  localparam int unsigned CycleW = $clog2(BubbleSpacing + TailCycles + 2);
+  localparam int unsigned CycleW = $clog2(BubbleSpacing + TAIL_CYCLES + 2);
   localparam int unsigned PtrW = (QueueDepth > 1) ? $clog2(QueueDepth) : 1;
   localparam int unsigned LevelW = $clog2(QueueDepth + 1);
 
   // ==========================================================================
   // Block under proof
   // ==========================================================================
-  logic                  key_ready_o;
-  logic                  res_valid_o;
-  logic [     TAG_W-1:0] res_tag_o;
-  logic                  res_type_o;
-  logic                  res_inner_o;
-  logic                  res_hit_o;
-  logic [RULE_IDX_W-1:0] res_index_o;
-  logic [  ACTION_W-1:0] res_action_o;
-  logic                  s_axi_awready_o;
-  logic                  s_axi_wready_o;
-  logic                  s_axi_bvalid_o;
-  logic [           1:0] s_axi_bresp_o;
-  logic                  s_axi_arready_o;
-  logic                  s_axi_rvalid_o;
-  logic [AXI_DATA_W-1:0] s_axi_rdata_o;
-  logic [           1:0] s_axi_rresp_o;
-  logic                  irq_o;
+  macl_fv_observe_t observe;
 
-  macl_top #(
+  macl_top_fv #(
       .RulesPerModule(RulesPerModule),
       .V4Strides     (V4Strides),
       .V6Strides     (V6Strides),
       .BubbleSpacing (BubbleSpacing),
       .QueueDepth    (QueueDepth)
-  ) u_dut (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .key_valid_i    (key_valid_i),
-      .key_ready_o    (key_ready_o),
-      .key_data_i     (key_data_i),
-      .key_type_i     (key_type_i),
-      .key_inner_i    (key_inner_i),
-      .key_tag_i      (key_tag_i),
-      .res_valid_o    (res_valid_o),
-      .res_ready_i    (res_ready_i),
-      .res_tag_o      (res_tag_o),
-      .res_type_o     (res_type_o),
-      .res_inner_o    (res_inner_o),
-      .res_hit_o      (res_hit_o),
-      .res_index_o    (res_index_o),
-      .res_action_o   (res_action_o),
-      .s_axi_awvalid_i(s_axi_awvalid_i),
-      .s_axi_awready_o(s_axi_awready_o),
-      .s_axi_awaddr_i (s_axi_awaddr_i),
-      .s_axi_awprot_i (s_axi_awprot_i),
-      .s_axi_wvalid_i (s_axi_wvalid_i),
-      .s_axi_wready_o (s_axi_wready_o),
-      .s_axi_wdata_i  (s_axi_wdata_i),
-      .s_axi_wstrb_i  (s_axi_wstrb_i),
-      .s_axi_bvalid_o (s_axi_bvalid_o),
-      .s_axi_bready_i (s_axi_bready_i),
-      .s_axi_bresp_o  (s_axi_bresp_o),
-      .s_axi_arvalid_i(s_axi_arvalid_i),
-      .s_axi_arready_o(s_axi_arready_o),
-      .s_axi_araddr_i (s_axi_araddr_i),
-      .s_axi_arprot_i (s_axi_arprot_i),
-      .s_axi_rvalid_o (s_axi_rvalid_o),
-      .s_axi_rready_i (s_axi_rready_i),
-      .s_axi_rdata_o  (s_axi_rdata_o),
-      .s_axi_rresp_o  (s_axi_rresp_o),
-      .irq_o          (irq_o)
+  ) u_fv (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .drive_i  (drive_i),
+      .observe_o(observe)
   );
-
-
-  // Reset in the first cycle, free afterwards. Only the harness relies on
-  // an initial value.
-  logic first_q = 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    first_q <= 1'b0;
-  end
-
-  always_comb begin
-    if (first_q) assume (!rst_ni);
-  end
 
   // ==========================================================================
   // Observed events
@@ -154,20 +73,20 @@ module macl_progress_fv
   logic           [    LevelW-1:0] queue_level;
   logic           [QueueDepth-1:0] occupied;
 
-  assign rst_n        = u_dut.rst_n;
-  assign slot         = !u_dut.k2_valid;
-  assign slot_req     = u_dut.slot_req;
-  assign head_valid   = u_dut.u_update_engine.head_valid;
-  assign head_op      = u_dut.u_update_engine.entry_q[u_dut.u_update_engine.head_q].op;
-  assign release_head = u_dut.u_update_engine.wb_release;
-  assign rb_busy      = u_dut.readback.state == RB_BUSY;
-  assign probe        = u_dut.u_update_engine.rb_go;
-  assign accept       = key_valid_i && key_ready_o;
-  assign pop          = res_valid_o && res_ready_i;
-  assign queue_head   = u_dut.u_update_engine.head_q;
-  assign queue_tail   = u_dut.u_update_engine.tail_q;
-  assign queue_level  = u_dut.u_update_engine.level_q;
-  assign occupied     = u_dut.u_update_engine.occupied_q;
+  assign rst_n        = u_fv.u_dut.rst_n;
+  assign slot         = !u_fv.u_dut.k2_valid;
+  assign slot_req     = u_fv.u_dut.slot_req;
+  assign head_valid   = u_fv.u_dut.u_update_engine.head_valid;
+  assign head_op      = u_fv.u_dut.u_update_engine.entry_q[u_fv.u_dut.u_update_engine.head_q].op;
+  assign release_head = u_fv.u_dut.u_update_engine.wb_release;
+  assign rb_busy      = u_fv.u_dut.readback.state == RB_BUSY;
+  assign probe        = u_fv.u_dut.u_update_engine.rb_go;
+  assign accept       = drive_i.key_valid && observe.key_ready;
+  assign pop          = observe.res_valid && drive_i.res_ready;
+  assign queue_head   = u_fv.u_dut.u_update_engine.head_q;
+  assign queue_tail   = u_fv.u_dut.u_update_engine.tail_q;
+  assign queue_level  = u_fv.u_dut.u_update_engine.level_q;
+  assign occupied     = u_fv.u_dut.u_update_engine.occupied_q;
 
   // ==========================================================================
   // Write-back of the queue head
@@ -177,9 +96,9 @@ module macl_progress_fv
   logic [SlotW-1:0] head_word;
   logic             turn;
 
-  assign head_limit = (head_op == ENTRY_WRITE_RULE) ? SlotW'(RuleSlots) : SlotW'(OtherSlots);
-  assign head_word  = SlotW'(u_dut.u_update_engine.u_writeback.word_q);
-  assign turn       = u_dut.u_update_engine.u_readback.turn_q;
+  assign head_limit = (head_op == ENTRY_WRITE_RULE) ? SlotW'(RULE_SLOTS) : SlotW'(OTHER_SLOTS);
+  assign head_word  = SlotW'(u_fv.u_dut.u_update_engine.u_writeback.word_q);
+  assign turn       = u_fv.u_dut.u_update_engine.u_readback.turn_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,7 +133,7 @@ module macl_progress_fv
   logic [ProbeW-1:0] probe_total;
   logic [CycleW-1:0] tail_q;
 
-  assign probe_total = (u_dut.readback.mode == MODE_IPV6) ? ProbeW'(V6Probes) : ProbeW'(V4Probes);
+  assign probe_total = (u_fv.u_dut.readback.mode == MODE_IPV6) ? ProbeW'(V6Probes) : ProbeW'(V4Probes);
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -244,7 +163,7 @@ module macl_progress_fv
     if (!rst_n) begin
       older_q    <= '0;
       released_q <= '0;
-    end else if (u_dut.u_update_engine.rb_start) begin
+    end else if (u_fv.u_dut.u_update_engine.rb_start) begin
       older_q    <= queue_level - LevelW'(release_head);
       released_q <= '0;
     end else if (rb_busy && release_head) begin
@@ -270,19 +189,19 @@ module macl_progress_fv
   logic [ProbeDepth-1:0] probe_track;
   logic [  ActDepth-1:0] act_track;
 
-  assign last_stride  = 32'(u_dut.u_update_engine.u_readback.last_stride);
-  assign issue_stride = 32'(u_dut.u_update_engine.u_readback.issue_stride_q);
-  assign issue_word   = u_dut.u_update_engine.u_readback.issue_word_q;
-  assign issue_valid  = u_dut.u_update_engine.u_readback.issue_valid_q;
-  assign issue_done   = u_dut.u_update_engine.u_readback.issue_done_q;
-  assign take_stride  = 32'(u_dut.u_update_engine.u_readback.take_stride_q);
-  assign take_word    = u_dut.u_update_engine.u_readback.take_word_q;
-  assign take_valid   = u_dut.u_update_engine.u_readback.take_valid_q;
-  assign take_done    = u_dut.u_update_engine.u_readback.take_done_q;
-  assign act_issued   = u_dut.u_update_engine.u_readback.act_issued_q;
-  assign act_done     = u_dut.u_update_engine.u_readback.act_done_q;
-  assign probe_track  = u_dut.u_update_engine.u_readback.probe_track_q;
-  assign act_track    = u_dut.u_update_engine.u_readback.act_track_q;
+  assign last_stride  = 32'(u_fv.u_dut.u_update_engine.u_readback.last_stride);
+  assign issue_stride = 32'(u_fv.u_dut.u_update_engine.u_readback.issue_stride_q);
+  assign issue_word   = u_fv.u_dut.u_update_engine.u_readback.issue_word_q;
+  assign issue_valid  = u_fv.u_dut.u_update_engine.u_readback.issue_valid_q;
+  assign issue_done   = u_fv.u_dut.u_update_engine.u_readback.issue_done_q;
+  assign take_stride  = 32'(u_fv.u_dut.u_update_engine.u_readback.take_stride_q);
+  assign take_word    = u_fv.u_dut.u_update_engine.u_readback.take_word_q;
+  assign take_valid   = u_fv.u_dut.u_update_engine.u_readback.take_valid_q;
+  assign take_done    = u_fv.u_dut.u_update_engine.u_readback.take_done_q;
+  assign act_issued   = u_fv.u_dut.u_update_engine.u_readback.act_issued_q;
+  assign act_done     = u_fv.u_dut.u_update_engine.u_readback.act_done_q;
+  assign probe_track  = u_fv.u_dut.u_update_engine.u_readback.probe_track_q;
+  assign act_track    = u_fv.u_dut.u_update_engine.u_readback.act_track_q;
 
   always_comb begin
     if (issue_done) begin
@@ -312,8 +231,8 @@ module macl_progress_fv
   logic              intake_due;
   logic              drop;
 
-  assign intake_due = u_dut.csr_intake_en && u_dut.init_done && owed_q < CountW'(Depth);
-  assign drop       = intake_due && !key_ready_o;
+  assign intake_due = u_fv.u_dut.csr_intake_en && u_fv.u_dut.init_done && owed_q < CountW'(Depth);
+  assign drop       = intake_due && !observe.key_ready;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -345,7 +264,7 @@ module macl_progress_fv
   always_comb begin
     if (rst_n && CheckIntake) begin
       // intake open whenever it may be, apart from spaced forced bubbles
-      if (key_ready_o) assert (intake_due);
+      if (observe.key_ready) assert (intake_due);
       if (drop) begin
         assert (since_drop_q == CycleW'(BubbleSpacing));
         assert (slot_req);
@@ -356,8 +275,8 @@ module macl_progress_fv
 
       // credits
       assert (owed_q <= CountW'(Depth));
-      assert (u_dut.u_frontend.credits_q == CountW'(Depth) - owed_q);
-      assert (32'(owed_q) == 32'(u_dut.u_resolver.u_result_fifo.level_o) + 32'(in_flight));
+      assert (u_fv.u_dut.u_frontend.credits_q == CountW'(Depth) - owed_q);
+      assert (32'(owed_q) == 32'(u_fv.u_dut.u_resolver.u_result_fifo.level_o) + 32'(in_flight));
     end
 
     if (rst_n && CheckEngine) begin
@@ -365,7 +284,7 @@ module macl_progress_fv
       if (head_valid) assert (head_slots_q < head_limit);
 
       // queue shape
-      if (!u_dut.init_done) assert (occupied == '0);
+      if (!u_fv.u_dut.init_done) assert (occupied == '0);
       assert (32'(queue_level) <= QueueDepth);
       assert (32'(queue_tail) == (32'(queue_head) + 32'(queue_level)) % QueueDepth);
       for (int i = 0; i < QueueDepth; i++) begin
@@ -388,12 +307,12 @@ module macl_progress_fv
       if (probes_q == '0) begin
         assert (rb_wait_q <= SlotW'(FirstProbe));
       end else if (probes_q < probe_total) begin
-        assert (rb_wait_q <= SlotW'(NextProbe));
+        assert (rb_wait_q <= SlotW'(NEXT_PROBE));
       end
-      assert (tail_q < CycleW'(TailCycles));
+      assert (tail_q < CycleW'(TAIL_CYCLES));
 
       // issue and take counters
-      assert (u_dut.init_done);
+      assert (u_fv.u_dut.init_done);
       assert (32'(probes_q) == issue_pos);
       assert (take_pos + 32'($countones(probe_track)) == issue_pos);
       assert (issue_stride <= last_stride);
@@ -423,7 +342,7 @@ module macl_progress_fv
       assert (older_q <= queue_level);
       for (int i = 0; i < QueueDepth; i++) begin
         if (occupied[(32'(queue_head) + i) % QueueDepth] &&
-            u_dut.u_update_engine.rb_older_q[(32'(queue_head) + i) % QueueDepth]) begin
+            u_fv.u_dut.u_update_engine.rb_older_q[(32'(queue_head) + i) % QueueDepth]) begin
           assert (i < 32'(older_q));
         end
       end
@@ -437,7 +356,7 @@ module macl_progress_fv
       end
 
       // slots spent between probes
-      if (probes_q != '0) assert ((occupied & u_dut.u_update_engine.rb_older_q) == '0);
+      if (probes_q != '0) assert ((occupied & u_fv.u_dut.u_update_engine.rb_older_q) == '0);
       if (probes_q != '0 && probes_q < probe_total && !turn) begin
         if (head_valid) begin
           assert (rb_wait_q <= head_word);

@@ -229,11 +229,14 @@ its B response (WriteWithCommit_C).
 (RulesPerModule 2, V4Strides 3, V6Strides 6, BubbleSpacing 4, QueueDepth 4,
 eight rules), read with ``read_slang`` so that every memory is the flip-flop
 array of its wrapper. Each harness states its properties as immediate
-assertions over auxiliary state. The same properties are written as
-concurrent SVA in checker modules bound into every ``macl_top`` of the
-top-level benches, so ``make test`` runs them in Verilator. A proof passes only
-when ``sby`` exits 0, so a failed, undecided, crashed or timed-out proof fails
-the target. Table 6 lists the proofs.
+assertions over auxiliary state. The order and progress harnesses share one
+wrapper around ``macl_top`` (``macl_top_fv``). The same properties are
+written as concurrent SVA in checker modules bound into every ``macl_top`` of
+the top-level benches, so ``make test`` runs them in Verilator. The progress
+bounds are declared once, in ``macl_fv_pkg``, for the proof and the bound
+checker alike. A proof passes only when ``sby`` exits 0, so a failed,
+undecided, crashed or timed-out proof fails the target. Table 6 lists the
+proofs.
 
 .. table:: Table 6. Proofs
 
@@ -269,13 +272,20 @@ The atomicity proof is bounded at depth 26, which is below its target. One
 Write rule written back under a saturating key stream ends about 67 cycles
 after its commit, and the first commit comes about 7 cycles after reset, so
 a depth of 90 is needed to cover one whole write-back and the lookup behind
-it. The cost of a step doubles from step 22, and neither smtbmc nor abc bmc3
-reached further within a CI run. Depth 26 covers keys accepted up to about
-four cycles after the first commands that follow reset. The proof issues no
-Read rule or DEFAULT_ACTION write, and at three IPv4 strides the checker hits
-are outside the key, so the atomic take-over of a bound set is checked in
-simulation only. The harness, the admissible window and the runs are given
-in ``dv/formal/atomicity/README.rst``.
+it. From step 22, where a command can first race a checked lookup, the cost
+of a step roughly doubles with every engine tried: abc bmc3 with its default
+solver, Glucose or CaDiCaL, btormc, and smtbmc with yices or bitwuzla. A
+build with BubbleSpacing 2 and a run with the undefined values of the design
+set to zero grew at the same rate, and abc pdr gave no result. None of them
+went past depth 26 within a CI run, so the proof stays at that depth.
+Depth 26 covers keys accepted up to about four cycles after the first
+commands that follow reset. An inductive proof would need invariants that
+tie the stride tables, the action memory and the queue to the abstract rule
+set, and none is built. The proof issues no Read rule or DEFAULT_ACTION
+write, and at three IPv4 strides the checker hits are outside the key, so
+the atomic take-over of a bound set is checked in simulation only. The
+harness, the admissible window and the runs are given in
+``dv/formal/atomicity/README.rst``.
 
 5 Results
 =========

@@ -513,7 +513,9 @@ module macl_atomicity_model
   logic default_settled;
 
   assign default_settled = !default_moved_q && !w_seen_q;
-  assign check_o = mine;
+  // A result that leaves before the racing write's B (BREADY held low) has no
+  // outcome after yet, so it is left to the update scoreboard.
+  assign check_o = mine && !open_q && !resolve_q;
   assign racing_o = racing_q;
   assign complete_o = before_q.unknown_mask == '0 && (!racing_q || after_q.unknown_mask == '0);
   assign pass_o = track_q == TRACK_WAIT && !open_q && !resolve_q && (allowed(

@@ -72,3 +72,13 @@ endif
 export PLACE_DENSITY       = 0.5
 export MACRO_PLACE_HALO    = 2 2
 export GDS_ALLOW_EMPTY     = fake.*
+
+# ----------------------------------------------------------------------------
+# Clock tree
+# ----------------------------------------------------------------------------
+# Every macro gets a leaf buffer of its own. With the default clusters of four
+# macros up to 333 um apart, the leaf wires put the macro clock pins about
+# 500 ps behind the registers at BC, and the hold buffers this needed at the
+# macro inputs could not be placed.
+export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets \
+                             -macro_clustering_size 1 -macro_clustering_max_diameter 20

@@ -12,13 +12,15 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 TABLE = "dv/mutants/mutants.tsv"
 TESTS = "dv/mutants/tests.txt"
 BUILD_TIMEOUT = 3600
 SIM_TIMEOUT = 900
-PROOF_TIMEOUT = 1800
-FULL_SIZE = {"top", "upd"}
+PROOF_TIMEOUT = 900
+TOP_LEVEL = {"top", "upd", "top_small", "upd_small"}
+TOPS = {}
 HEADER = "id\tfile\tline\told\tnew\ttest\n"
 CONTROL_UNITS = {"frontend", "update", "csr", "common"}
 SKIP_UNITS = {"pkg", "top", "include", "models", "lint"}
@@ -127,40 +129,59 @@ def file_list(base, listing):
 
 
 def make(tree, build, *args, timeout=None):
-    command = ["make", "-C", tree, "--no-print-directory", f"BUILD={build}", *args]
+    command = ["make", "-C", tree, "--no-print-directory", f"BUILD={build}", "MUTANT_BUILD=1", *args]
     return subprocess.run(command, capture_output=True, text=True, timeout=timeout)
 
 
-def simulate(tree, build, test, log):
-    """Run bench:test:seed in tree; return PASS, FAIL, TIMEOUT or NOBINARY."""
-    bench, name, seed = test.split(":")
-    top = make(tree, build, "-s", f"print-top-{bench}").stdout.strip()
-    binary = os.path.join(tree, build, "sim", bench, "V" + top)
+def first_failure(output):
+    for line in output.splitlines():
+        assertion = re.search(r"Assertion failed in ([\w.]+)", line)
+        if assertion:
+            return assertion.group(1).split(".")[-1]
+        if re.search(r"TEST FAILED|%Error", line):
+            return re.sub(r"\s+", " ", line.strip())[:100]
+    return "no failure line"
+
+
+def simulate(tree, bench, test, log):
+    """Run bench:test:seed in tree; return PASS, FAIL, TIMEOUT or NOBINARY and the first failure."""
+    _, name, seed = test.split(":")
+    binary = os.path.join(tree, "build", "sim", bench, "V" + TOPS[bench])
     if not os.access(binary, os.X_OK):
-        return "NOBINARY"
+        return "NOBINARY", "no binary"
     try:
         result = subprocess.run(
             [binary, f"+verilator+seed+{seed}", "+verilator+rand+reset+2", f"+TEST={name}", f"+SEED={seed}"],
             cwd=tree, capture_output=True, text=True, timeout=SIM_TIMEOUT)
     except subprocess.TimeoutExpired:
-        return "TIMEOUT"
-    open(log, "w").write(result.stdout + result.stderr)
+        return "TIMEOUT", f"{test} ran past {SIM_TIMEOUT} s"
     output = result.stdout + result.stderr
+    open(log, "w").write(output)
     clean = not re.search(r"^TEST FAILED|%Error|Assertion failed", output, re.M)
-    passed = result.returncode == 0 and re.search(r"^TEST PASSED", output, re.M) and clean
-    return "PASS" if passed else "FAIL"
+    if result.returncode == 0 and re.search(r"^TEST PASSED", output, re.M) and clean:
+        return "PASS", ""
+    return "FAIL", first_failure(output)
 
 
 def copy_tree(copy):
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
-    for item in ("rtl", "dv", "sw", "Makefile"):
+    for item in ("rtl", "dv", "sw", "syn", "Makefile"):
         (shutil.copytree if os.path.isdir(item) else shutil.copy)(item, os.path.join(copy, item))
+
+
+def build_bench(copy, bench, jobs):
+    """Build one bench in a copy; return None, or the reason it did not build."""
+    try:
+        built = make(copy, "build", f"JOBS={jobs}", f"bench-{bench}", timeout=BUILD_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return f"build ran past {BUILD_TIMEOUT} s"
+    return None if built.returncode == 0 else "does not build"
 
 
 def prove(row, copy):
     """Run the row's eqy script on gold and the mutated copy."""
-    ident, path = row[0], row[1]
+    path = row[1]
     proof = row[5].split(":", 1)[1].strip()
     config = open(proof).read().replace("@ROOT@", os.getcwd())
     config = config.replace("@GOLD@", os.path.abspath(path))
@@ -174,18 +195,34 @@ def prove(row, copy):
         proved = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=copy, capture_output=True,
                                 timeout=PROOF_TIMEOUT).returncode == 0
     except subprocess.TimeoutExpired:
-        return "TIMEOUT", "eqy"
-    return ("EQUIVALENT" if proved else "SURVIVED"), "eqy"
+        return "TIMEOUT", f"eqy ran past {PROOF_TIMEOUT} s"
+    return ("EQUIVALENT", proof) if proved else ("SURVIVED", f"{proof} fails")
+
+
+def run_base(bench, tests, build, jobs):
+    """Build one bench on an unmutated copy and run the tests that the rows name."""
+    start = time.time()
+    copy = os.path.join(build, "base")
+    reason = build_bench(copy, bench, jobs)
+    times = {"build": time.time() - start}
+    results = {}
+    for test in tests:
+        start = time.time()
+        log = os.path.join(build, "base_" + test.replace(":", "_") + ".log")
+        results[test] = simulate(copy, bench, test, log)[0] if reason is None else "NOBUILD"
+        times[test] = time.time() - start
+    return results, times
 
 
 def run_row(row, build, jobs):
-    """Apply one row to its own copy, build its bench and run its test."""
+    """Apply one row to its own copy, then prove it or build its bench and run its tests."""
     ident, path, number, old, new, test = row
+    times = {"row": time.time()}
     if test.startswith("waived"):
-        return "WAIVED", test
+        return ("WAIVED", test), {}
     lines = open(path).read().split("\n")
     if len(lines) < int(number) or lines[int(number) - 1] != old:
-        return "GONE", "old text not at its line"
+        return ("GONE", "old text not at its line"), {}
     copy = os.path.join(build, ident)
     copy_tree(copy)
     lines[int(number) - 1] = new
@@ -197,66 +234,92 @@ def run_row(row, build, jobs):
     if slang.returncode != 0:
         outcome = "BROKEN", "slang rejects it"
     elif test.startswith("eqy:"):
+        start = time.time()
         outcome = prove(row, copy)
+        times["eqy"] = time.time() - start
     else:
-        bench = test.split(":")[0]
-        try:
-            built = make(copy, "build", f"JOBS={jobs}", f"bench-{bench}", timeout=BUILD_TIMEOUT).returncode == 0
-        except subprocess.TimeoutExpired:
-            built = None
-        if built is None:
-            outcome = "TIMEOUT", "build"
-        elif not built:
-            outcome = "BROKEN", "does not build"
+        bench = test.split()[0].split(":")[0]
+        start = time.time()
+        reason = build_bench(copy, bench, jobs)
+        times["build"] = time.time() - start
+        if reason is not None:
+            outcome = ("TIMEOUT" if "past" in reason else "BROKEN"), reason
         else:
-            result = simulate(copy, "build", test, os.path.join(build, ident + ".log"))
-            outcome = {"FAIL": "KILLED", "PASS": "SURVIVED"}.get(result, result), test
+            outcome = "SURVIVED", test
+            for each in test.split():
+                start = time.time()
+                result, detail = simulate(copy, bench, each, os.path.join(build, f"{ident}_{each.replace(':', '_')}.log"))
+                times["sim"] = times.get("sim", 0) + time.time() - start
+                if result == "FAIL":
+                    outcome = "KILLED", f"{each} {detail}"
+                    break
+                if result != "PASS":
+                    outcome = result, detail
+                    break
     shutil.rmtree(copy, ignore_errors=True)
-    return outcome
+    times["row"] = time.time() - times["row"]
+    return outcome, times
 
 
-def check_bench(bench, tests, tree_build, build, jobs):
-    """Build one bench in the tree's own build folder and run its tests there."""
-    make(".", tree_build, f"JOBS={jobs}", f"bench-{bench}")
-    return {test: simulate(".", tree_build, test, os.path.join(build, "base_" + test.replace(":", "_") + ".log"))
-            for test in tests}
+def show(times):
+    return " ".join(f"{key} {value:.0f} s" for key, value in times.items())
 
 
 def run(tree_build, only, parallel, jobs):
+    begin = time.time()
     build = os.path.abspath(os.path.join(tree_build, "mutants"))
     rows = [row.split("\t") for row in open(TABLE).read().splitlines()[1:]]
     rows = [row for row in rows if not only or re.search(only, row[0] + " " + row[1])]
     os.makedirs(build, exist_ok=True)
 
-    # Every test must pass on the unmutated tree for a kill to count. Its
-    # bench is built in the tree's own build folder, where make test may
-    # have built it already, alongside the first rows.
-    tests = sorted({row[5] for row in rows if re.match(r"\w+:\w+:\d+$", row[5])})
-    benches = sorted({test.split(":")[0] for test in tests})
+    # Tests per bench, in table order
+    tests = {}
+    for row in rows:
+        if re.match(r"\w+:\w+:\d+( |$)", row[5]):
+            for test in row[5].split():
+                bench = test.split(":")[0]
+                if test not in tests.setdefault(bench, []):
+                    tests[bench].append(test)
+    for bench in tests:
+        TOPS[bench] = make(".", tree_build, "-s", f"print-top-{bench}").stdout.strip()
+    base_copy = os.path.join(build, "base")
+    copy_tree(base_copy)
+
+    # Every test must pass on the unmutated copy for a kill to count. The
+    # proofs and the top-level benches take longest and start first.
     counts = {}
+    results = []
     with concurrent.futures.ThreadPoolExecutor(parallel) as pool:
-        checks = {bench: pool.submit(check_bench, bench, [t for t in tests if t.startswith(bench + ":")],
-                                     tree_build, build, jobs)
-                  for bench in benches}
-        # rows on full-size benches take longest and start first
-        ordered = sorted(rows, key=lambda row: row[5].split(":")[0] not in FULL_SIZE)
+        order = sorted(tests, key=lambda bench: bench not in TOP_LEVEL)
+        checks = {bench: pool.submit(run_base, bench, tests[bench], build, jobs) for bench in order}
+        ordered = sorted(rows, key=lambda row: (not row[5].startswith("eqy:"),
+                                                row[5].split(":")[0] not in TOP_LEVEL))
         futures = {pool.submit(run_row, row, build, jobs): row for row in ordered}
         baseline = {}
-        for bench in benches:
-            baseline.update(checks[bench].result())
-        for test in tests:
-            print(f"BASELINE   {baseline[test]} {test}", flush=True)
+        for bench in order:
+            outcome, times = checks[bench].result()
+            baseline.update(outcome)
+            print(f"BASELINE   {bench:<10} build {times['build']:.0f} s", flush=True)
+            for test in tests[bench]:
+                print(f"BASELINE   {outcome[test]:<10} {test} {times[test]:.0f} s", flush=True)
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            outcome, detail = future.result()
-            if outcome in ("KILLED", "SURVIVED") and baseline.get(row[5]) != "PASS":
+            (outcome, detail), times = future.result()
+            named = row[5].split() if outcome in ("KILLED", "SURVIVED") else []
+            if any(baseline.get(test) != "PASS" for test in named):
                 outcome, detail = "NOBASE", f"{row[5]} fails on the unmutated tree"
             counts[outcome] = counts.get(outcome, 0) + 1
-            print(f"{outcome:<10} {row[0]:<4} {row[1]}:{row[2]} {detail}", flush=True)
+            results.append((int(row[0][1:]), row, outcome, detail, times))
+            print(f"{outcome:<10} {row[0]:<4} {row[1]}:{row[2]} {detail} [{show(times)}]", flush=True)
+    shutil.rmtree(base_copy, ignore_errors=True)
 
+    print("Summary")
+    for _, row, outcome, detail, times in sorted(results):
+        print(f"{row[0]:<4} {outcome:<10} {times.get('row', 0):5.0f} s  {detail}")
     passed = counts.get("KILLED", 0) + counts.get("EQUIVALENT", 0)
     failed = len(rows) - passed - counts.get("WAIVED", 0)
     print(" ".join(f"{counts[k]} {k.lower()}" for k in sorted(counts)))
+    print(f"wall time {time.time() - begin:.0f} s, {parallel} rows at a time, {jobs} build jobs each")
     print(f"{passed} passed, {failed} failed")
     return failed == 0
 

@@ -9,7 +9,10 @@ read_slang -D SYNTHESIS -I @ROOT@/rtl/include @ROOT@/rtl/pkg/macl_pkg.sv @ROOT@/
 prep -top macl_match_reduce
 flatten
 
-[strategy sby]
-use sby
-depth 10
-engine smtbmc yices
+# One partition, which sat proves in seconds
+[collect *]
+group *
+
+[strategy simple]
+use sat
+depth 2

@@ -135,7 +135,7 @@ def make(tree, build, *args, timeout=None):
 
 def first_failure(output):
     for line in output.splitlines():
-        assertion = re.search(r"Assertion failed in ([\w.]+)", line)
+        assertion = re.search(r"Assertion failed in ([\w.\[\]]+)", line)
         if assertion:
             return assertion.group(1).split(".")[-1]
         if re.search(r"TEST FAILED|%Error", line):

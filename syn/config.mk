@@ -76,9 +76,12 @@ export GDS_ALLOW_EMPTY     = fake.*
 # ----------------------------------------------------------------------------
 # Clock tree
 # ----------------------------------------------------------------------------
-# Every macro gets a leaf buffer of its own. With the default clusters of four
-# macros up to 333 um apart, the leaf wires put the macro clock pins about
-# 500 ps behind the registers at BC, and the hold buffers this needed at the
-# macro inputs could not be placed.
+# Macro clock pins get leaf buffers of their own, two macros at most within
+# 60 um, and no delay buffer that balances them against the registers. The
+# default clusters of four macros up to 333 um apart put the macro clock pins
+# about 500 ps behind the registers at BC, and the hold buffers that this
+# needed at the macro inputs could not be placed. One macro per cluster
+# crashes the clock tree tool.
 export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets \
-                             -macro_clustering_size 1 -macro_clustering_max_diameter 20
+                             -macro_clustering_size 2 -macro_clustering_max_diameter 60 \
+                             -delay_buffer_derate 0

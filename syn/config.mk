@@ -77,8 +77,9 @@ export GDS_ALLOW_EMPTY     = fake.*
 # Clock tree
 # ----------------------------------------------------------------------------
 # Macro clock pins get leaf buffers of their own, two macros at most within
-# 60 um, and no delay buffer that balances them against the registers. The
-# default clusters of four macros up to 333 um apart put the macro clock pins
+# 60 um, and latency balancing is derated to 0, because a macro clock that
+# arrives later than the register clock costs hold buffers at every macro
+# input. The default clusters of four macros up to 333 um apart put the macro clock pins
 # about 500 ps behind the registers at BC, and the hold buffers that this
 # needed at the macro inputs could not be placed. One macro per cluster
 # crashes the clock tree tool.

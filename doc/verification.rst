@@ -207,6 +207,20 @@ Sections refer to the interface specification.
                                                             common_flops:ram1r1w
    52   Top level on the macro models             13        top_macro:frontdoor_v4,                   as for the top bench
                                                             top_macro:prefix, top_macro:key_types
+   53   ERROR_CODE kept over accepted doorbells,  8.4, 9.3  upd:error_code                            checked by the test
+        ERROR writes and other SLVERR accesses,
+        staging kept after every doorbell kind
+   54   STATUS.BUSY, RB_STATE and the readback    9.2, 10   upd:readback_states                       checked by the test
+        registers in IDLE, BUSY, DONE and
+        SUPERSEDED, RELEASE in IDLE
+   55   Reset with B, R and results waiting,      11, 12    upd:reset_regs                            checked by the test
+        with AW or W alone, reset values
+   56   Second write or read offered before the   9.1, 11   upd:axi_order                             checked by the test
+        response of the first
+   57   CTRL write on key_ready_o, IRQ_ENABLE     7.1,      upd:write_timing                          checked by the test
+        and IRQ_STATUS writes on irq_o, reads     9.1, 9.4
+        racing writes
+   58   BAD_INDEX for an index of 4R or more      8.4       upd_small:index_range                     checked by the test
    ===  ========================================  ========  ========================================  ============================================
 
 The cover properties ForcedBubble_C, CreditsExhausted_C, AwBeforeW_C,

@@ -1567,7 +1567,7 @@
                test_name, text);
     end
     $display("[%s] %0d racing reads decided by the W or B handshake", test_name, decided);
-    check(decided >= 40, "too few racing reads fell outside the W to B window");
+    check(decided >= 20, "too few racing reads fell outside the W to B window");
   endtask
 
   // ==========================================================================

@@ -1101,9 +1101,9 @@
     requested = 0;
     answered = 0;
 
-    // The bound atomicity checker needs the B of a write open at a key's
-    // acceptance before that key's result, so no key is accepted while B
-    // is held back here. Keys resume once it has been taken.
+    // No key is accepted while B is held back here, so the B of every write
+    // open at a key's acceptance comes before that key's result and the bound
+    // atomicity checker can judge every result. Keys resume after that B.
     traffic(0);
     drain();
     fork

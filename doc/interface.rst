@@ -266,9 +266,10 @@ in key acceptance order.
 Let w be the edge of the doorbell's W handshake and b the edge of its B
 handshake. A key accepted on or before edge w-2 never sees the command. A key
 accepted on or after edge b always sees it. A key accepted between them may see
-it or not, subject to the prefix rule. The doorbell's B response follows its W
-handshake within 8 cycles once the block is initialized and ``s_axi_bready_i``
-is high, so every command commits well within the 300-cycle update target.
+it or not, subject to the prefix rule. The doorbell's B response follows the later
+of its AW and W handshakes within 8 cycles once the block is initialized and
+``s_axi_bready_i`` is high, so every command commits well within the 300-cycle
+update target.
 
 8.3 Queue and write-back
 ------------------------
@@ -431,7 +432,8 @@ returned the new value every later miss does.
 ===========
 
 Read rule returns a rule as it was committed at its Read doorbell. At most one
-readback exists at a time. RB_STATUS.STATE moves from IDLE to BUSY at the
+readback exists at a time. RB_STATUS.STATE and STATUS.RB_STATE encode the
+readback states as IDLE 0, BUSY 1, DONE 2 and SUPERSEDED 3. RB_STATUS.STATE moves from IDLE to BUSY at the
 doorbell and to DONE when the rule has been read. Software then reads the
 readback registers, which keep their content until it writes RB_CTRL.RELEASE,
 and STATE returns to IDLE. RELEASE returns STATE to IDLE from DONE or

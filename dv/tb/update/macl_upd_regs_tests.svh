@@ -1101,11 +1101,9 @@
     requested = 0;
     answered = 0;
 
-    // No key is accepted while B is held back here, so the B of every write
-    // open at a key's acceptance comes before that key's result and the bound
-    // atomicity checker can judge every result. Keys resume after that B.
-    traffic(0);
-    drain();
+    // Keys keep flowing while B is held back, so results leave ahead of the
+    // held response.
+    traffic(70, 0);
     fork
       begin
         raw_write_request(addr1, data1, strb1, rng.below(3), rng.below(3), wr1);

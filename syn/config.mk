@@ -77,12 +77,19 @@ export GDS_ALLOW_EMPTY     = fake.*
 # Clock tree
 # ----------------------------------------------------------------------------
 # Macro clock pins get leaf buffers of their own, two macros at most within
-# 60 um, and latency balancing is derated to 0, because a macro clock that
-# arrives later than the register clock costs hold buffers at every macro
-# input. The default clusters of four macros up to 333 um apart put the macro clock pins
-# about 500 ps behind the registers at BC, and the hold buffers that this
-# needed at the macro inputs could not be placed. One macro per cluster
-# crashes the clock tree tool.
+# 60 um. The default clusters of four macros up to 333 um apart put the macro
+# clock pins about 500 ps behind the registers at BC, and the hold buffers
+# that this needed at the macro inputs could not be placed. One macro per
+# cluster crashes the clock tree tool.
 export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets \
-                             -macro_clustering_size 2 -macro_clustering_max_diameter 60 \
-                             -delay_buffer_derate 0
+                             -macro_clustering_size 2 -macro_clustering_max_diameter 60
+
+# Hold buffers HB1xp67 to HB4xp67 are taken out of the platform's ban on
+# fractional-drive cells. Their delay per cell is several times that of
+# BUFx2, so the hold repair at the macro inputs after clock tree synthesis
+# needs about 6,000 cells instead of 10,000, and they fit beside the tables.
+# The platform file assigns the list after this one, hence the override.
+override export DONT_USE_CELLS = *x1p*_ASAP7* A2O1A1*xp*_ASAP7* AOI*xp*_ASAP7* HAxp*_ASAP7* \
+                                 INVxp*_ASAP7* MAJIxp*_ASAP7* NAND*xp*_ASAP7* NOR*xp*_ASAP7* \
+                                 O2A1O1*xp*_ASAP7* OAI*xp*_ASAP7* XNOR2xp*_ASAP7* XOR2xp*_ASAP7* \
+                                 SDF* ICG*

@@ -46,7 +46,9 @@ pnr: check-flow
 	$(PNR)
 	$(MAKE) pnr-check
 
+# A report left by an earlier run must not stand in for this one
 pnr-check: check-flow
+	rm -f $(PNR_WORK)/reports/$(FLOW_PATH)/6_signoff.rpt
 	$(PNR) run RUN_SCRIPT=$(abspath signoff.tcl) RUN_LOG_NAME_STEM=6_signoff
 	$(PYTHON) check_pnr.py $(PNR_WORK)/reports/$(FLOW_PATH) $(PNR_WORK)/logs/$(FLOW_PATH)
 

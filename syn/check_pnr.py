@@ -9,7 +9,10 @@ import re
 import sys
 from pathlib import Path
 
-NUMBER = r"(-?[0-9.]+|nan|-?inf)"
+NUMBER = r"(-?[0-9.]+|(?i:nan|-?inf))"
+
+# The timer reports a slack near 1e30 where no path is timed
+NO_PATH_SLACK = 1e20
 
 SIGNOFF_LINES = {
     "timing": re.compile(
@@ -64,7 +67,7 @@ def check_signoff(text):
         if section == "timing":
             check, corner, worst, tns, violators = fields
             seen[section].add((check, corner))
-            if not 0 <= float(worst) < float("inf") or float(tns) < 0 or int(violators):
+            if not 0 <= float(worst) < NO_PATH_SLACK or float(tns) < 0 or int(violators):
                 fail(f"{check} at {corner}: worst slack {worst}, tns {tns}, "
                      f"{violators} violating endpoints")
         elif section == "routing":

@@ -36,6 +36,21 @@ TESTS += top:stall:25
 TESTS += top:frontdoor_v4:26
 TESTS += top:frontdoor_v6:27
 
+# Ports, checkers, bank-mode pairs and commands at the index edges
+TESTS += top:credits:41
+TESTS += top:checker_edges:42
+TESTS += top:v6_full:43
+TESTS += top:mixed_reverse:44
+TESTS += top:switch_back:45
+TESTS += top:field_bits:46
+TESTS += top:override_mix:47
+TESTS += top:withdraw:49
+TESTS += top:soak:76
+TESTS += top:all_match_v6:80
+TESTS += top:reset_state:81
+TESTS += top:ignored_bits:82
+TESTS += top:switch_v6:83
+
 # ----------------------------------------------------------------------------
 # Macro models at 256 rules per module
 # ----------------------------------------------------------------------------

@@ -90,10 +90,11 @@ module tb_top #(
   // --------------------------------------------------------------------------
   // Environment
   // --------------------------------------------------------------------------
-  macl_env     env;
-  string       test_name;
-  int unsigned seed;
-  macl_rng     rng;
+  macl_env          env;
+  macl_port_checker ports;
+  string            test_name;
+  int unsigned      seed;
+  macl_rng          rng;
 
   task automatic fail(string reason);
     $display("TEST FAILED: %s", reason);
@@ -151,7 +152,8 @@ module tb_top #(
     repeat (4) @(posedge clk_i);
     env.sb.report(test_name);
     $display("[%s] %0d cycles simulated", test_name, tb_if.cycle);
-    if (env.errors() > 0) fail($sformatf("%0d errors", env.errors()));
+    if (ports.cycles_checked > 0) ports.report(test_name);
+    if (env.errors() + ports.errors > 0) fail($sformatf("%0d errors", env.errors() + ports.errors));
     if (env.sb.checked == 0) fail("no result checked");
     $display("TEST PASSED");
     $finish;
@@ -1116,6 +1118,1257 @@ module tb_top #(
     run_keys(1000, 90, 80);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Helpers of the port and checker tests
+  // --------------------------------------------------------------------------
+  bit          pattern_stop;
+  int unsigned pattern_kind;
+  bit          probe_stop;
+  longint      probe_count;
+  int          probe_errors;
+
+  // Result backpressure by pattern, through the monitor's hold_low
+  task automatic ready_pattern();
+    int unsigned run_length;
+
+    while (!pattern_stop) begin
+      case (pattern_kind)
+        // long open periods, short stalls
+        1: begin
+          env.mon.hold_low = 0;
+          repeat (20 + rng.below(40)) @(posedge clk_i);
+          env.mon.hold_low = 1;
+          repeat (1 + rng.below(3)) @(posedge clk_i);
+        end
+        // ready every other cycle
+        2: begin
+          env.mon.hold_low = ~env.mon.hold_low;
+          @(posedge clk_i);
+        end
+        // long stalls that use up every credit
+        3: begin
+          env.mon.hold_low = 1;
+          repeat (30 + rng.below(50)) @(posedge clk_i);
+          env.mon.hold_low = 0;
+          repeat (5 + rng.below(35)) @(posedge clk_i);
+        end
+        // one stall cycle in every RESULT_DEPTH + 2, near the credit limit
+        4: begin
+          env.mon.hold_low = 0;
+          repeat (RESULT_DEPTH + 1) @(posedge clk_i);
+          env.mon.hold_low = 1;
+          @(posedge clk_i);
+        end
+        // stall of random length, then a random open period
+        default: begin
+          run_length = 1 + rng.below(20);
+          env.mon.hold_low = rng.chance(50);
+          repeat (run_length) @(posedge clk_i);
+        end
+      endcase
+    end
+    env.mon.hold_low = 0;
+  endtask
+
+  // Flips key_valid_i and res_ready_i between two edges and back, so that a
+  // combinational path from either input to key_ready_o shows as a change.
+  // The edge values are restored before the next rising edge.
+  task automatic comb_probe();
+    logic ready_before;
+    logic valid_saved;
+    logic res_ready_saved;
+
+    while (!probe_stop) begin
+      @(negedge clk_i);
+      if (tb_if.rst_ni !== 1'b1) continue;
+      ready_before      = tb_if.key_ready_o;
+      valid_saved       = tb_if.key_valid_i;
+      res_ready_saved   = tb_if.res_ready_i;
+      tb_if.key_valid_i = ~valid_saved;
+      #1;
+      if (tb_if.key_ready_o !== ready_before) probe_errors++;
+      tb_if.res_ready_i = ~res_ready_saved;
+      #1;
+      if (tb_if.key_ready_o !== ready_before) probe_errors++;
+      tb_if.key_valid_i = valid_saved;
+      #1;
+      if (tb_if.key_ready_o !== ready_before) probe_errors++;
+      tb_if.res_ready_i = res_ready_saved;
+      #1;
+      if (tb_if.key_ready_o !== ready_before) probe_errors++;
+      probe_count++;
+    end
+  endtask
+
+  // Saturating key source for the given number of cycles
+  task automatic saturate(int unsigned cycles, int unsigned valid_percent);
+    env.drv.valid_percent = valid_percent;
+    env.mon.ready_percent = 100;
+    env.drv.keys_left     = -1;
+    env.drv.enable        = 1;
+    repeat (cycles) @(posedge clk_i);
+  endtask
+
+  task automatic stop_keys();
+    env.drv.enable    = 0;
+    env.drv.keys_left = 0;
+  endtask
+
+  // Some rules made broad, so that many overlap and priority decides
+  task automatic broaden_rules(int unsigned percent);
+    foreach (env.rs.rule[i]) begin
+      if (rng.chance(percent)) begin
+        int width;
+
+        width = (env.rs.type_of(i) == MODE_IPV6) ? ADDR_W : V4_ADDR_W;
+        env.rs.rule[i].src_mask = prefix_mask(width, rng.below(9));
+        env.rs.rule[i].dst_mask = prefix_mask(width, rng.below(9));
+        if (rng.chance(50)) env.rs.rule[i].proto_mask = '0;
+      end
+    end
+    env.rs.refresh();
+  endtask
+
+  function automatic bit in_range(macl_bounds_t b, int unsigned port);
+    return b.lower <= port && port <= b.upper;
+  endfunction
+
+  // Port inside a checker range, or -1 for an empty range
+  function automatic int port_in(macl_bounds_t b);
+    if (b.lower > b.upper) return -1;
+    return int'(b.lower) + int'(rng.below(int'(b.upper) - int'(b.lower) + 1));
+  endfunction
+
+  // ==========================================================================
+  // Tests of the key and result ports
+  // ==========================================================================
+  // Credits, result offers and latency under backpressure patterns,
+  // INTAKE_EN, and a reset with every credit taken
+  task automatic test_credits();
+    longint strict_before;
+    longint accepted_before;
+    longint hits_before;
+    longint release_edge;
+
+    env.axi.set_bank_mode(1, MODE_IPV6);
+    env.axi.wait_idle();
+    env.rgen.gen_bounds(env.rs);
+    env.axi.load_bounds();
+    env.rgen.fill(env.rs, 0, NumRules);
+    preload(2'b11);
+    env.kgen.v6_percent = 40;
+
+    ports.enable = 1;
+    probe_stop = 0;
+    fork
+      comb_probe();
+    join_none
+
+    // each pattern with a saturating source and a bursty one
+    for (int kind = 0; kind < 6; kind++) begin
+      pattern_kind  = kind;
+      pattern_stop  = 0;
+      strict_before = env.sb.strict_checked;
+      fork
+        ready_pattern();
+      join_none
+      saturate(1500, (kind == 5) ? 60 : 100);
+      pattern_stop = 1;
+      stop_keys();
+      drain();
+      $display("[%s] pattern %0d: %0d keys with res_ready high throughout, latency 16 checked",
+               test_name, kind, env.sb.strict_checked - strict_before);
+    end
+    check(env.sb.strict_failed == 0, "latency not 16 for a key with res_ready high");
+    check(ports.credit_stops > 0, "credits never ran out");
+
+    // INTAKE_EN 0 closes the key port, checked from the B handshake on
+    saturate(100, 100);
+    ports.enable = 0;
+    env.axi.write_reg(REG_CTRL, 32'h0);
+    ports.intake_open = 0;
+    ports.enable = 1;
+    accepted_before = env.drv.accepted;
+    repeat (300) @(posedge clk_i);
+    check(env.drv.accepted == accepted_before, "keys accepted with INTAKE_EN 0");
+    ports.enable = 0;
+    env.axi.write_reg(REG_CTRL, 32'h1);
+    ports.intake_open = 1;
+    ports.enable = 1;
+    repeat (300) @(posedge clk_i);
+    check(env.drv.accepted - accepted_before > 250, "intake did not resume with INTAKE_EN 1");
+
+    // reset while every credit is taken and the result port is stalled
+    env.mon.hold_low = 1;
+    repeat (60) @(posedge clk_i);
+    check(env.sb.outstanding() == RESULT_DEPTH, $sformatf(
+          "%0d keys in flight before the reset, %0d expected", env.sb.outstanding(), RESULT_DEPTH));
+    ports.enable = 0;
+    hits_before  = env.sb.hits;
+    apply_reset(3);
+    release_edge = longint'(tb_if.cycle);
+    env.mon.hold_low = 0;
+    env.axi.wait_init_done();
+    ports.enable = 1;
+    repeat (400) @(posedge clk_i);
+    stop_keys();
+    drain();
+    check(env.drv.last_accept_edge > release_edge, "no key accepted after the reset");
+    check(env.sb.hits == hits_before, "a rule still matches after reset");
+
+    probe_stop = 1;
+    @(posedge clk_i);
+    $display("[%s] %0d mid-cycle probes of key_ready_o, %0d changes", test_name, probe_count,
+             probe_errors);
+    check(probe_count > 5000, "too few mid-cycle probes");
+    check(probe_errors == 0, "key_ready_o follows key_valid_i or res_ready_i combinationally");
+  endtask
+
+  // ==========================================================================
+  // Range checkers at their edges, and Commit checkers under traffic
+  // ==========================================================================
+  task automatic test_checker_edges();
+    macl_bounds_t                edges        [       16];
+    macl_bounds_t                set_a        [        2] [NUM_CHECKERS];
+    macl_bounds_t                set_b        [        2] [NUM_CHECKERS];
+    macl_bounds_t                old_set      [        2] [NUM_CHECKERS];
+    logic           [ADDR_W-1:0] dst_of       [int];
+    int                          pair_src     [int];
+    int                          pair_dst     [int];
+    int                          catch_all    [NUM_BANKS];
+    int                          probes       [        $];
+    int                          base;
+    int                          index;
+    int                          expect_index;
+    int                          p;
+    int                          q;
+    int                          dir;
+    int                          k;
+    macl_mode_e                  mode;
+    macl_rule_t                  r;
+    macl_key_item_t              item;
+    macl_key_t                   key;
+    longint                      mixes;
+    macl_key_item_t              batch        [        $];
+    chandle                      before_state;
+    chandle                      after_state;
+    logic           [ TAG_W-1:0] first_tag;
+    int                          raced_tag    [        $];
+    int                          raced_commit [        $];
+    bit                          raced_differs[        $];
+    longint                      commit_w     [       24];
+    longint                      commit_b     [       24];
+    int                          differing;
+    int                          in_window;
+
+    edges = '{
+        '{lower: 16'd0, upper: 16'd0},
+        '{lower: 16'd65535, upper: 16'd65535},
+        '{lower: 16'd0, upper: 16'd65535},
+        '{lower: 16'd32767, upper: 16'd32768},
+        '{lower: 16'd32768, upper: 16'd65535},
+        '{lower: 16'd0, upper: 16'd32767},
+        '{lower: 16'd255, upper: 16'd256},
+        '{lower: 16'd15, upper: 16'd16},
+        '{lower: 16'd4095, upper: 16'd4096},
+        '{lower: 16'd1000, upper: 16'd999},
+        '{lower: 16'd1, upper: 16'd1},
+        '{lower: 16'd65534, upper: 16'd65535},
+        '{lower: 16'd0, upper: 16'd1},
+        '{lower: 16'd65535, upper: 16'd0},
+        '{lower: 16'd32768, upper: 16'd32768},
+        '{lower: 16'd61440, upper: 16'd61695}
+    };
+
+    // both directions get the edges in their own order
+    for (int d = 0; d < 2; d++) begin
+      int order[16];
+
+      foreach (order[i]) order[i] = i;
+      for (int i = 15; i > 0; i--) begin
+        int j = rng.below(i + 1);
+        int t = order[i];
+        order[i] = order[j];
+        order[j] = t;
+      end
+      foreach (order[i]) env.rs.bounds[d][i] = edges[order[i]];
+    end
+    env.axi.set_bank_mode(1, MODE_IPV6);
+    env.axi.load_bounds();
+    ports.updates_expected = 1;
+    ports.enable = 1;
+
+    // per bank: one rule per checker and direction, eight pairs, a catch-all
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      mode         = (b == 0) ? MODE_IPV4 : MODE_IPV6;
+      base         = b * BankRules;
+      catch_all[b] = base + RulesPerModule - 1;
+      for (int d = 0; d < 2; d++) begin
+        for (int c = 0; c < NUM_CHECKERS; c++) begin
+          index = base + 2 * (d * NUM_CHECKERS + c);
+          dst_of[index] = rng.bits128();
+          r = host_rule(dst_of[index], mode);
+          if (d == 0) begin
+            r.sport_use_checker = 1;
+            r.sport_checker     = 4'(c);
+          end else begin
+            r.dport_use_checker = 1;
+            r.dport_checker     = 4'(c);
+          end
+          env.rs.add(index, r);
+        end
+      end
+      for (int j = 0; j < 8; j++) begin
+        index = base + 2 * 2 * NUM_CHECKERS + 1 + j;
+        dst_of[index] = rng.bits128();
+        pair_src[index] = rng.below(NUM_CHECKERS);
+        pair_dst[index] = rng.below(NUM_CHECKERS);
+        r = host_rule(dst_of[index], mode);
+        r.sport_use_checker = 1;
+        r.sport_checker = 4'(pair_src[index]);
+        r.dport_use_checker = 1;
+        r.dport_checker = 4'(pair_dst[index]);
+        env.rs.add(index, r);
+      end
+      env.rs.add(catch_all[b], env.rgen.match_all());
+    end
+    frontdoor_load(0, NumRules - 1);
+    env.axi.wait_idle();
+
+    // every single-checker rule probed at and next to both bounds
+    for (int n = 0; n < 3; n++) begin
+      foreach (dst_of[i]) begin
+        if (pair_src.exists(i)) continue;
+        dir = ((i % BankRules) / 2) / NUM_CHECKERS;
+        k = ((i % BankRules) / 2) % NUM_CHECKERS;
+        mode = env.rs.type_of(i);
+        probes = '{
+            env.rs.bounds[dir][k].lower,
+            env.rs.bounds[dir][k].upper,
+            (env.rs.bounds[dir][k].lower + 65535) % 65536,
+            (env.rs.bounds[dir][k].upper + 1) % 65536,
+            0,
+            65535,
+            rng.below(65536)
+        };
+        foreach (probes[j]) begin
+          item = key_to(dst_of[i], mode);
+          key  = item.data;
+          if (dir == 0) key.sport = 16'(probes[j]);
+          else key.dport = 16'(probes[j]);
+          item.data = key;
+          expect_index = in_range(env.rs.bounds[dir][k], probes[j]) ? i :
+              catch_all[env.rs.bank_of(i)];
+          env.drv.push(directed(item, 1, expect_index));
+        end
+      end
+      env.drv.valid_percent = 95;
+      env.mon.ready_percent = 85;
+      drain();
+    end
+
+    // pairs: both ports must be in range
+    foreach (pair_src[i]) begin
+      mode = env.rs.type_of(i);
+      for (int n = 0; n < 12; n++) begin
+        item = key_to(dst_of[i], mode);
+        key = item.data;
+        p = port_in(env.rs.bounds[0][pair_src[i]]);
+        q = port_in(env.rs.bounds[1][pair_dst[i]]);
+        key.sport = (p >= 0 && n % 3 != 0) ? 16'(p) : 16'(rng.next32());
+        key.dport = (q >= 0 && n % 3 != 1) ? 16'(q) : 16'(rng.next32());
+        item.data = key;
+        expect_index = (in_range(env.rs.bounds[0][pair_src[i]], key.sport) &&
+                        in_range(env.rs.bounds[1][pair_dst[i]], key.dport)) ? i :
+            catch_all[env.rs.bank_of(i)];
+        env.drv.push(directed(item, 1, expect_index));
+      end
+    end
+    drain();
+
+    // Two sets whose ranges never overlap: a lookup that took the source
+    // bounds of one set and the destination bounds of the other would hit
+    // a pair rule that neither set lets through.
+    for (int d = 0; d < 2; d++) begin
+      for (int c = 0; c < NUM_CHECKERS; c++) begin
+        int unsigned lo;
+
+        lo = rng.below(30000);
+        set_a[d][c] = '{lower: 16'(lo), upper: 16'(lo + rng.below(2000))};
+        lo = 32768 + rng.below(30000);
+        set_b[d][c] = '{lower: 16'(lo), upper: 16'(lo + rng.below(2000))};
+      end
+    end
+
+    env.kgen.v6_percent = 50;
+    env.kgen.hit_percent = 95;
+    env.kgen.mutate_percent = 30;
+    env.drv.valid_percent = 100;
+    env.mon.ready_percent = 90;
+    env.drv.keys_left = -1;
+    env.drv.enable = 1;
+    mixes = 0;
+    for (int n = 0; n < 24; n++) begin
+      old_set = env.rs.bounds;
+      if (n % 4 == 3) env.rgen.gen_bounds(env.rs);
+      else if (n % 2 == 0) env.rs.bounds = set_a;
+      else env.rs.bounds = set_b;
+      for (int d = 0; d < 2; d++) begin
+        for (int c = 0; c < NUM_CHECKERS; c++) env.axi.set_shadow(d, c, env.rs.bounds[d][c]);
+      end
+
+      // Keys queued so that they meet the commit: keys that only a mixed
+      // set would let hit a pair rule, and keys at the old and new edges of
+      // the single-checker rules. Each key's result before and after the
+      // commit comes from the model.
+      batch.delete();
+      foreach (pair_src[i]) begin
+        for (int m = 0; m < 2; m++) begin
+          item = key_to(dst_of[i], env.rs.type_of(i));
+          key  = item.data;
+          p    = port_in((m == 1) ? env.rs.bounds[0][pair_src[i]] : old_set[0][pair_src[i]]);
+          q    = port_in((m == 1) ? old_set[1][pair_dst[i]] : env.rs.bounds[1][pair_dst[i]]);
+          if (p < 0 || q < 0) continue;
+          key.sport = 16'(p);
+          key.dport = 16'(q);
+          item.data = key;
+          batch.push_back(item);
+          mixes++;
+        end
+      end
+      for (int j = 0; j < 48; j++) begin
+        int i;
+        int edge_port;
+
+        do i = rng.below(NumRules); while (!dst_of.exists(i) || pair_src.exists(i));
+        dir = ((i % BankRules) / 2) / NUM_CHECKERS;
+        k   = ((i % BankRules) / 2) % NUM_CHECKERS;
+        case (rng.below(
+            4
+        ))
+          0: edge_port = old_set[dir][k].lower;
+          1: edge_port = old_set[dir][k].upper;
+          2: edge_port = env.rs.bounds[dir][k].lower;
+          default: edge_port = env.rs.bounds[dir][k].upper;
+        endcase
+        item = key_to(dst_of[i], env.rs.type_of(i));
+        key  = item.data;
+        if (dir == 0) key.sport = 16'(edge_port);
+        else key.dport = 16'(edge_port);
+        item.data = key;
+        batch.push_back(item);
+      end
+      batch.shuffle();
+
+      before_state = macl_model_copy(env.tl.last());
+      after_state  = macl_model_copy(env.tl.last());
+      void'(macl_model_doorbell(after_state, doorbell_word(OP_COMMIT_CHECKERS, 0, 0, 0)));
+      first_tag = env.drv.next_tag;
+      foreach (batch[j]) begin
+        int          hit_before;
+        int          hit_after;
+        int          index_before;
+        int          index_after;
+        int unsigned action_before;
+        int unsigned action_after;
+
+        hit_before = macl_model_lookup(before_state, batch[j].data, int'(batch[j].ktype),
+                                       index_before, action_before);
+        hit_after = macl_model_lookup(after_state, batch[j].data, int'(batch[j].ktype), index_after,
+                                      action_after);
+        raced_tag.push_back(int'(TAG_W'(first_tag + j)));
+        raced_commit.push_back(n);
+        raced_differs.push_back(hit_before != hit_after || index_before != index_after);
+        env.drv.push(batch[j]);
+      end
+      macl_model_free(before_state);
+      macl_model_free(after_state);
+
+      env.axi.commit_checkers();
+      commit_w[n] = env.axi.last_w_edge;
+      commit_b[n] = env.axi.last_b_edge;
+      while (env.drv.queue.size() > 0) @(posedge clk_i);
+      repeat (10 + rng.below(40)) @(posedge clk_i);
+    end
+    stop_keys();
+    drain();
+    @(posedge clk_i);
+
+    // keys accepted between the W and B edges of their commit, or just
+    // before, whose first match the commit changes
+    differing = 0;
+    in_window = 0;
+    foreach (raced_tag[j]) begin
+      longint at_edge;
+
+      check(accept_edge_by_tag.exists(raced_tag[j]), "a raced key was never accepted");
+      at_edge = accept_edge_by_tag[raced_tag[j]];
+      if (at_edge >= commit_w[raced_commit[j]] - 2 && at_edge <= commit_b[raced_commit[j]]) begin
+        in_window++;
+        if (raced_differs[j]) differing++;
+      end
+    end
+    $display(
+        "[%s] 24 commits under traffic, %0d keys aimed at a mixed set, %0d keys accepted in a commit window, %0d of them with a result the commit changes",
+        test_name, mixes, in_window, differing);
+    check(mixes > 100, "too few keys aimed at a mixed set");
+    check(differing >= 20, "too few keys in a commit window depend on the bounds");
+  endtask
+
+  // ==========================================================================
+  // Full tables in other bank-mode pairs
+  // ==========================================================================
+  // Both banks in IPv6 mode, dense overlaps, IPv4 keys miss everywhere
+  task automatic test_v6_full();
+    longint misses_before;
+
+    env.axi.set_bank_mode(0, MODE_IPV6);
+    env.axi.set_bank_mode(1, MODE_IPV6);
+    env.axi.wait_idle();
+    env.rgen.gen_bounds(env.rs);
+    env.axi.load_bounds();
+    env.rgen.fill(env.rs, 0, NumRules);
+    check(env.rs.by_type[1].size() == 2 * RulesPerModule && env.rs.by_type[0].size() == 0,
+          "IPv6 rule counts");
+    broaden_rules(15);
+    preload(2'b11);
+    env.axi.set_default_action(rng.next32());
+    ports.enable = 1;
+    env.kgen.v6_percent = 90;
+    clear_tally();
+    run_keys(4000, 85, 70);
+    run_keys(2000, 100, 100);
+    $display("[%s] IPv6 hits %0d in bank 0 and %0d in bank 1, IPv4 hits %0d, IPv4 misses %0d",
+             test_name, tally_hits[1][0], tally_hits[1][1], tally_hits[0][0] + tally_hits[0][1],
+             tally_misses[0]);
+    check(env.sb.hits > 3000, "too few hits");
+    check(tally_hits[1][1] > 0, "no winner in bank 1");
+    check(tally_hits[0][0] + tally_hits[0][1] == 0 && tally_misses[0] > 100,
+          "IPv4 keys must all miss");
+    check(env.sb.strict_failed == 0, "latency not 16 for a key with res_ready high");
+  endtask
+
+  // Bank 0 in IPv6 mode ahead of bank 1 in IPv4 mode
+  task automatic test_mixed_reverse();
+    env.axi.set_bank_mode(0, MODE_IPV6);
+    env.axi.wait_idle();
+    env.rgen.gen_bounds(env.rs);
+    env.axi.load_bounds();
+    env.rgen.fill(env.rs, 0, NumRules);
+    check(env.rs.by_type[1].size() == RulesPerModule && env.rs.by_type[0].size() == BankRules,
+          "mixed rule counts");
+    broaden_rules(15);
+    preload(2'b11);
+    ports.enable = 1;
+    env.kgen.v6_percent = 50;
+    run_keys(4000, 85, 70);
+    run_keys(2000, 100, 100);
+    check(env.sb.hits > 3000, "too few hits");
+  endtask
+
+  // Bank 0 switched back and forth under saturating keys, bank 1 serving
+  task automatic test_switch_back();
+    macl_mode_e mode;
+    int         index;
+    int         rows;
+
+    env.rgen.gen_bounds(env.rs);
+    env.axi.load_bounds();
+    env.rgen.fill(env.rs, 0, NumRules);
+    preload(2'b11);
+    env.sb.clear_stats();
+    env.kgen.v6_percent = 40;
+    ports.updates_expected = 1;
+    ports.enable = 1;
+
+    for (int n = 0; n < 6; n++) begin
+      env.drv.valid_percent = 100;
+      env.mon.ready_percent = (n < 3) ? 100 : 85;
+      env.drv.keys_left = -1;
+      env.drv.enable = 1;
+      repeat (100) @(posedge clk_i);
+      if (n < 3) begin
+        env.drv.clear_measure();
+        env.drv.measure = 1;
+      end
+
+      mode = macl_mode_e'(n % 2 == 0);
+      env.axi.set_bank_mode(0, mode);
+      env.rs.refresh();
+      rows = (mode == MODE_IPV6) ? RulesPerModule : BankRules;
+      for (int i = 0; i < 10; i++) begin
+        index = rng.below(rows);
+        env.axi.write_rule(index, env.rgen.gen_rule(mode));
+        env.rs.refresh();
+      end
+      env.axi.wait_idle();
+      repeat (100) @(posedge clk_i);
+      if (n < 3) begin
+        env.drv.measure = 0;
+        $display(
+            "[%s] MEASURED switch %0d to %s: %0d keys in %0d cycles, fewest in a 16-cycle window %0d, %0d forced bubbles",
+            test_name, n, mode.name(), env.drv.measured_keys, env.drv.measured_cycles,
+            env.drv.min_window, env.drv.measured_bubbles);
+        check(env.drv.min_window >= 15, "fewer than 15 keys in a 16-cycle window");
+      end
+    end
+    stop_keys();
+    drain();
+    check(env.sb.strict_failed == 0, "latency not 16 for a key with res_ready high");
+    check(ports.bubbles > 0, "no forced bubble seen");
+  endtask
+
+  // ==========================================================================
+  // Every key bit of every field, by value and by wildcard
+  // ==========================================================================
+  // Rule j matches the base key exactly except at key bit j, where it wants
+  // the other value (variant 0) or takes either value (variant 1). The key
+  // with bit j flipped must then hit rule j and no other.
+  task automatic test_field_bits();
+    logic           [KEY_W-1:0] base_key;
+    logic           [KEY_W-1:0] flipped;
+    logic           [KEY_W-1:0] r_value;
+    logic           [KEY_W-1:0] r_mask;
+    macl_key_t                  bk;
+    macl_rule_t                 r;
+    macl_key_item_t             item;
+    macl_mode_e                 mode;
+    int                         key_bits     [$];
+    int                         bank;
+    int                         width;
+    int                         rows;
+    int                         first;
+    int                         count;
+    int                         catch_all;
+    int                         checked_bits;
+
+    env.axi.set_bank_mode(1, MODE_IPV6);
+    env.axi.wait_idle();
+    ports.enable = 1;
+    checked_bits = 0;
+
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank = b;
+      mode = (b == 0) ? MODE_IPV4 : MODE_IPV6;
+      width = (mode == MODE_IPV6) ? ADDR_W : V4_ADDR_W;
+      rows = (mode == MODE_IPV6) ? RulesPerModule : BankRules;
+      catch_all = bank * BankRules + rows - 1;
+
+      key_bits.delete();
+      for (int i = 0; i < width; i++) key_bits.push_back(i);
+      for (int i = 0; i < width; i++) key_bits.push_back(ADDR_W + i);
+      for (int i = 2 * ADDR_W; i < 2 * ADDR_W + 2 * PORT_W + PROTO_W; i++) key_bits.push_back(i);
+
+      for (int variant = 0; variant < 2; variant++) begin
+        for (first = 0; first < key_bits.size(); first += rows - 1) begin
+          count = key_bits.size() - first;
+          if (count > rows - 1) count = rows - 1;
+          base_key = {rng.bits128(), rng.bits128(), rng.next64()};
+          bk       = base_key;
+
+          for (int i = bank * BankRules; i < (bank + 1) * BankRules; i++) env.rs.remove(i);
+          for (int j = 0; j < count; j++) begin
+            r_value = base_key;
+            r_mask  = '1;
+            if (variant == 0) r_value[key_bits[first+j]] = ~r_value[key_bits[first+j]];
+            else r_mask[key_bits[first+j]] = 1'b0;
+            r             = '0;
+            r.src_value   = r_value[ADDR_W-1:0];
+            r.src_mask    = r_mask[ADDR_W-1:0];
+            r.dst_value   = r_value[2*ADDR_W-1:ADDR_W];
+            r.dst_mask    = r_mask[2*ADDR_W-1:ADDR_W];
+            r.sport_value = r_value[2*ADDR_W+:PORT_W];
+            r.sport_mask  = r_mask[2*ADDR_W+:PORT_W];
+            r.dport_value = r_value[2*ADDR_W+PORT_W+:PORT_W];
+            r.dport_mask  = r_mask[2*ADDR_W+PORT_W+:PORT_W];
+            r.proto_value = r_value[2*ADDR_W+2*PORT_W+:PROTO_W];
+            r.proto_mask  = r_mask[2*ADDR_W+2*PORT_W+:PROTO_W];
+            if (mode == MODE_IPV4) begin
+              r.src_value[ADDR_W-1:V4_ADDR_W] = rng.bits128();
+              r.src_mask[ADDR_W-1:V4_ADDR_W]  = rng.bits128();
+              r.dst_value[ADDR_W-1:V4_ADDR_W] = rng.bits128();
+              r.dst_mask[ADDR_W-1:V4_ADDR_W]  = rng.bits128();
+            end
+            r.action = rng.next32();
+            env.rs.add(bank * BankRules + j, r);
+          end
+          env.rs.add(catch_all, env.rgen.match_all());
+          preload(2'b01 << bank);
+
+          for (int n = 0; n < 2; n++) begin
+            for (int j = 0; j < count; j++) begin
+              flipped = base_key;
+              flipped[key_bits[first+j]] = ~flipped[key_bits[first+j]];
+              // IPv4 keys carry junk in the unused address bits and key bits
+              if (mode == MODE_IPV4) begin
+                flipped[ADDR_W-1:V4_ADDR_W] = rng.bits128();
+                flipped[2*ADDR_W-1:ADDR_W+V4_ADDR_W] = rng.bits128();
+              end
+              flipped[KEY_W-1:2*ADDR_W+2*PORT_W+PROTO_W] = 24'(rng.next32());
+              item = env.kgen.random_key(mode);
+              item.data = flipped;
+              env.drv.push(directed(item, 1, bank * BankRules + j));
+              checked_bits++;
+            end
+            item = env.kgen.random_key(mode);
+            item.data = base_key;
+            env.drv.push(directed(item, 1, (variant == 0) ? catch_all : bank * BankRules));
+          end
+          env.drv.valid_percent = 90;
+          env.mon.ready_percent = 80;
+          drain();
+        end
+      end
+    end
+    $display("[%s] %0d keys with one key bit flipped", test_name, checked_bits);
+  endtask
+
+
+  // ==========================================================================
+  // Commands on a few indices at module and bank edges under full traffic
+  // ==========================================================================
+  // Broad rules at the edges compete with a full table, and writes, deletes
+  // and action writes on them are rung back to back, so the queue is often
+  // full and one index often has several entries in flight.
+  task automatic test_override_mix();
+    int         hot      [$];
+    int         usable   [$];
+    int         index;
+    int         commands;
+    macl_rule_t r;
+    macl_mode_e mode;
+
+    env.rgen.gen_bounds(env.rs);
+    env.axi.load_bounds();
+    env.rgen.fill(env.rs, 0, NumRules);
+    broaden_rules(20);
+    preload(2'b11);
+    env.sb.clear_stats();
+    hot = '{
+        0,
+        1,
+        RulesPerModule - 1,
+        RulesPerModule,
+        RulesPerModule + 1,
+        BankRules - 1,
+        BankRules,
+        BankRules + 1,
+        BankRules + RulesPerModule - 1,
+        BankRules + RulesPerModule,
+        NumRules - 1
+    };
+    env.kgen.v6_percent = 30;
+    env.kgen.recent_percent = 50;
+    ports.updates_expected = 1;
+    ports.enable = 1;
+    commands = 0;
+
+    for (int phase = 0; phase < 3; phase++) begin
+      env.drv.valid_percent = 100;
+      env.mon.ready_percent = (phase == 1) ? 80 : 100;
+      env.drv.keys_left     = -1;
+      env.drv.enable        = 1;
+      if (phase == 2) begin
+        pattern_kind = 1;
+        pattern_stop = 0;
+        fork
+          ready_pattern();
+        join_none
+      end
+      if (phase == 1) begin
+        env.axi.set_bank_mode(1, MODE_IPV6);
+        env.rs.refresh();
+      end
+
+      usable.delete();
+      foreach (hot[i]) if (env.rs.usable(hot[i])) usable.push_back(hot[i]);
+      for (int n = 0; n < 40; n++) begin
+        index = usable[rng.below(usable.size())];
+        mode  = env.rs.type_of(index);
+        if (env.rs.rule.exists(index)) env.kgen.note_recent(env.rs.rule[index], mode);
+        case (rng.below(
+            10
+        ))
+          0, 1, 2, 3: begin
+            r = env.rgen.gen_rule(mode);
+            if (rng.chance(50)) begin
+              r.src_mask = prefix_mask((mode == MODE_IPV6) ? ADDR_W : V4_ADDR_W, rng.below(5));
+              r.dst_mask = '0;
+            end
+            env.kgen.note_recent(r, mode);
+            env.axi.write_rule(index, r);
+          end
+          4, 5, 6: env.axi.delete_rule(index);
+          default: env.axi.write_action(index, rng.next32());
+        endcase
+        env.rs.refresh();
+        commands++;
+      end
+      env.axi.wait_idle();
+      repeat (50) @(posedge clk_i);
+      pattern_stop = 1;
+      stop_keys();
+      drain();
+    end
+    $display("[%s] %0d commands on %0d edge indices, %0d doorbells refused for a full queue",
+             test_name, commands, hot.size(), env.axi.queue_full);
+    check(env.axi.queue_full > 0, "queue never full");
+    check(env.sb.strict_failed == 0, "latency not 16 for a key with res_ready high");
+  endtask
+
+
+  // Keys withdrawn or replaced while key_ready_o is low, under forced
+  // bubbles, exhausted credits and a closed intake
+  task automatic test_withdraw();
+    int index;
+
+    env.axi.set_bank_mode(1, MODE_IPV6);
+    env.axi.wait_idle();
+    env.rgen.gen_bounds(env.rs);
+    env.axi.load_bounds();
+    env.rgen.fill(env.rs, 0, NumRules);
+    preload(2'b11);
+    env.kgen.v6_percent      = 40;
+    env.drv.withdraw_percent = 50;
+    ports.updates_expected   = 1;
+    ports.enable             = 1;
+    probe_stop               = 0;
+    fork
+      comb_probe();
+    join_none
+
+    // forced bubbles from Write rule doorbells, results taken at once
+    saturate(50, 100);
+    for (int i = 0; i < 12; i++) begin
+      index = rng.below(NumRules);
+      if (env.rs.usable(index)) env.axi.write_rule(index, env.rgen.gen_rule(env.rs.type_of(index)));
+      env.rs.refresh();
+    end
+    env.axi.wait_idle();
+
+    // credits used up by result stalls
+    pattern_kind = 3;
+    pattern_stop = 0;
+    fork
+      ready_pattern();
+    join_none
+    saturate(1500, 100);
+    pattern_stop = 1;
+
+    // intake closed for a while
+    ports.enable = 0;
+    env.axi.write_reg(REG_CTRL, 32'h0);
+    repeat (100) @(posedge clk_i);
+    env.axi.write_reg(REG_CTRL, 32'h1);
+    ports.enable = 1;
+    repeat (300) @(posedge clk_i);
+    stop_keys();
+    drain();
+    probe_stop = 1;
+    @(posedge clk_i);
+    $display(
+        "[%s] %0d keys withdrawn before a handshake, %0d mid-cycle probes of key_ready_o, %0d changes",
+        test_name, env.drv.withdrawn, probe_count, probe_errors);
+    check(env.drv.withdrawn > 200, "too few keys withdrawn");
+    check(probe_errors == 0, "key_ready_o follows key_valid_i or res_ready_i combinationally");
+  endtask
+
+
+  // Random mix of commands, checker commits, bank switches, backpressure
+  // patterns and withdrawn keys over a full table
+  task automatic test_soak();
+    int         index;
+    int         bank;
+    int         dir;
+    int         number;
+    macl_mode_e mode;
+
+    env.rgen.gen_bounds(env.rs);
+    env.axi.load_bounds();
+    env.rgen.fill(env.rs, 0, NumRules);
+    broaden_rules(10);
+    preload(2'b11);
+    env.kgen.v6_percent      = 35;
+    env.kgen.recent_percent  = 30;
+    env.drv.withdraw_percent = 20;
+    ports.updates_expected   = 1;
+    ports.enable             = 1;
+    env.drv.valid_percent    = 100;
+    env.mon.ready_percent    = 100;
+    env.drv.keys_left        = -1;
+    env.drv.enable           = 1;
+
+    for (int n = 0; n < 48; n++) begin
+      if (n % 8 == 0) begin
+        pattern_stop = 1;
+        @(posedge clk_i);
+        pattern_kind = rng.below(6);
+        pattern_stop = 0;
+        env.drv.valid_percent = rng.chance(70) ? 100 : 50 + rng.below(50);
+        fork
+          ready_pattern();
+        join_none
+      end
+      case (rng.below(
+          20
+      ))
+        0: begin
+          bank = rng.below(NUM_BANKS);
+          env.axi.set_bank_mode(bank, macl_mode_e'(~env.rs.mode[bank]));
+        end
+        1, 2: begin
+          for (int i = 0; i < 4; i++) begin
+            dir    = rng.below(2);
+            number = rng.below(NUM_CHECKERS);
+            env.rgen.gen_bounds(env.rs);
+            env.axi.set_shadow(dir, number, env.rs.bounds[dir][number]);
+          end
+          for (int d = 0; d < 2; d++) begin
+            for (int k = 0; k < NUM_CHECKERS; k++) begin
+              env.rs.bounds[d][k] = macl_bounds_t'(macl_model_shadow_bounds(env.tl.last(), d, k));
+            end
+          end
+          env.axi.commit_checkers();
+        end
+        3, 4, 5: begin
+          index = rng.below(NumRules);
+          if (env.rs.usable(index)) env.axi.delete_rule(index);
+        end
+        6, 7: begin
+          index = rng.below(NumRules);
+          if (env.rs.usable(index)) env.axi.write_action(index, rng.next32());
+        end
+        default: begin
+          index = rng.chance(50) ? rng.below(NumRules) :
+              env.rs.bank_of(rng.below(NumRules)) * BankRules;
+          if (env.rs.usable(index)) begin
+            mode = env.rs.type_of(index);
+            if (env.rs.rule.exists(index)) env.kgen.note_recent(env.rs.rule[index], mode);
+            env.axi.write_rule(index, env.rgen.gen_rule(mode));
+            env.kgen.note_recent(env.rs.rule[index], mode);
+          end
+        end
+      endcase
+      env.rs.refresh();
+      repeat (rng.below(120)) @(posedge clk_i);
+    end
+    env.axi.wait_idle();
+    pattern_stop = 1;
+    stop_keys();
+    drain();
+    $display("[%s] %0d doorbells, %0d refused for a full queue, %0d keys withdrawn", test_name,
+             env.axi.doorbells, env.axi.queue_full, env.drv.withdrawn);
+  endtask
+
+
+  // ==========================================================================
+  // Result record
+  // ==========================================================================
+  // Results by tag, and hit counts by key type and bank, for checks that
+  // compare results with each other
+  typedef struct {
+    logic                  hit;
+    logic [RULE_IDX_W-1:0] index;
+    logic [ACTION_W-1:0]   action;
+  } macl_seen_t;
+
+  macl_seen_t seen_by_tag       [int];
+  longint     accept_edge_by_tag[int];
+  longint     tally_hits        [2]   [NUM_BANKS];
+  longint     tally_misses      [2];
+
+  always @(posedge clk_i) begin
+    if (tb_if.rst_ni === 1'b1 && tb_if.key_valid_i === 1'b1 && tb_if.key_ready_o === 1'b1) begin
+      accept_edge_by_tag[int'(tb_if.key_tag_i)] = longint'(tb_if.cycle);
+    end
+    if (tb_if.rst_ni === 1'b1 && tb_if.res_valid_o === 1'b1 && tb_if.res_ready_i === 1'b1) begin
+      seen_by_tag[int'(tb_if.res_tag_o)] = '{
+          hit: tb_if.res_hit_o,
+          index: tb_if.res_index_o,
+          action: tb_if.res_action_o
+      };
+      if (tb_if.res_hit_o === 1'b1)
+        tally_hits[tb_if.res_type_o][int'(tb_if.res_index_o)/BankRules]++;
+      else tally_misses[tb_if.res_type_o]++;
+    end
+  end
+
+  function automatic void clear_tally();
+    foreach (tally_hits[t, b]) tally_hits[t][b] = 0;
+    foreach (tally_misses[t]) tally_misses[t] = 0;
+  endfunction
+
+  // ==========================================================================
+  // Every rule matching, both banks in IPv6 mode
+  // ==========================================================================
+  // Rows of bank 0 are then deleted in order through the front door under
+  // saturating keys, so the winner walks up to bank 1.
+  task automatic test_all_match_v6();
+    macl_key_item_t item;
+
+    env.axi.set_bank_mode(0, MODE_IPV6);
+    env.axi.set_bank_mode(1, MODE_IPV6);
+    env.axi.wait_idle();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int i = 0; i < int'(RulesPerModule); i++)
+      env.rs.add(b * BankRules + i, env.rgen.match_all());
+    end
+    preload(2'b11);
+    env.axi.set_default_action(rng.next32());
+    ports.enable = 1;
+    for (int i = 0; i < 600; i++) begin
+      item = env.kgen.random_key(macl_mode_e'(rng.chance(70)));
+      env.drv.push(directed(item, item.ktype == MODE_IPV6, 0));
+    end
+    env.drv.valid_percent = 100;
+    env.mon.ready_percent = 80;
+    drain();
+
+    ports.updates_expected = 1;
+    env.kgen.v6_percent = 80;
+    env.kgen.hit_percent = 0;
+    env.drv.valid_percent = 100;
+    env.mon.ready_percent = 100;
+    env.drv.keys_left = -1;
+    env.drv.enable = 1;
+    for (int i = 0; i < int'(RulesPerModule); i++) begin
+      env.axi.delete_rule(i);
+      env.rs.refresh();
+    end
+    env.axi.wait_idle();
+    stop_keys();
+    drain();
+
+    for (int i = 0; i < 400; i++) begin
+      item = env.kgen.random_key(macl_mode_e'(rng.chance(70)));
+      env.drv.push(directed(item, item.ktype == MODE_IPV6, BankRules));
+    end
+    drain();
+  endtask
+
+  // ==========================================================================
+  // State after reset
+  // ==========================================================================
+  // Bounds never committed hit port 0 only, a reset with every credit taken
+  // and bank 1 in IPv6 mode returns both banks to IPv4, and the key port
+  // takes all 17 credits again.
+  task automatic test_reset_state();
+    logic           [ADDR_W-1:0] dst_src;
+    logic           [ADDR_W-1:0] dst_dst;
+    bit             [      31:0] value;
+    int                          src_checker;
+    int                          dst_checker;
+    int                          ports_list      [4];
+    longint                      accepted_before;
+    macl_rule_t                  r;
+    macl_key_item_t              item;
+    macl_key_t                   key;
+
+    ports.reset_checks     = 1;
+    ports.enable           = 1;
+    ports.updates_expected = 1;
+
+    for (int round = 0; round < 2; round++) begin
+      // active bounds read 0 and hit port 0 only
+      for (int k = 0; k < NUM_CHECKERS; k++) begin
+        env.axi.read_reg(REG_SRC_ACTIVE + 12'(4 * k), value);
+        check(value == 0, $sformatf("round %0d: SRC_ACTIVE%0d reads %h", round, k, value));
+        env.axi.read_reg(REG_DST_ACTIVE + 12'(4 * k), value);
+        check(value == 0, $sformatf("round %0d: DST_ACTIVE%0d reads %h", round, k, value));
+      end
+      env.axi.read_reg(REG_STATUS, value);
+      check(value[9:8] == 2'b00, $sformatf("round %0d: STATUS %h, banks not IPv4", round, value));
+      foreach (env.rs.bounds[d, k]) env.rs.bounds[d][k] = '0;
+
+      src_checker = rng.below(NUM_CHECKERS);
+      dst_checker = rng.below(NUM_CHECKERS);
+      dst_src = rng.bits128();
+      dst_dst = rng.bits128();
+      r = host_rule(dst_src, MODE_IPV4);
+      r.sport_use_checker = 1;
+      r.sport_checker = 4'(src_checker);
+      env.axi.write_rule(BankRules + RulesPerModule + 3, r);
+      r = host_rule(dst_dst, MODE_IPV4);
+      r.dport_use_checker = 1;
+      r.dport_checker = 4'(dst_checker);
+      env.axi.write_rule(BankRules + RulesPerModule + 5, r);
+      env.axi.wait_idle();
+      env.rs.refresh();
+
+      ports_list = '{0, 1, 65535, 1 + rng.below(65534)};
+      for (int n = 0; n < 20; n++) begin
+        foreach (ports_list[p]) begin
+          item = key_to(dst_src, MODE_IPV4);
+          key = item.data;
+          key.sport = 16'(ports_list[p]);
+          item.data = key;
+          env.drv.push(directed(item, p == 0, (p == 0) ? BankRules + RulesPerModule + 3 : 0));
+          item = key_to(dst_dst, MODE_IPV4);
+          key = item.data;
+          key.dport = 16'(ports_list[p]);
+          item.data = key;
+          env.drv.push(directed(item, p == 0, (p == 0) ? BankRules + RulesPerModule + 5 : 0));
+          // IPv6 keys miss in IPv4 banks
+          item = key_to(dst_src, MODE_IPV6);
+          env.drv.push(directed(item, 0, 0));
+        end
+      end
+      env.drv.valid_percent = 90;
+      env.mon.ready_percent = 80;
+      drain();
+      if (round == 1) break;
+
+      // bank 1 to IPv6 with a full table, checkers committed, then a reset
+      // in mid-traffic with every credit taken
+      env.axi.set_bank_mode(1, MODE_IPV6);
+      env.axi.wait_idle();
+      env.rgen.gen_bounds(env.rs);
+      env.axi.load_bounds();
+      env.rgen.fill(env.rs, 0, NumRules);
+      preload(2'b11);
+      env.kgen.v6_percent = 60;
+      saturate(300, 100);
+      env.mon.hold_low = 1;
+      repeat (40) @(posedge clk_i);
+      check(env.sb.outstanding() == RESULT_DEPTH && tb_if.res_valid_o === 1'b1,
+            "results not waiting before the reset");
+      ports.enable = 0;
+      @(negedge clk_i);
+      tb_if.rst_ni = 1'b0;
+      #1;
+      check(tb_if.res_valid_o === 1'b0 && tb_if.key_ready_o === 1'b0,
+            "res_valid_o or key_ready_o still high once rst_ni is low");
+      repeat (3) @(posedge clk_i);
+      #4 tb_if.rst_ni = 1'b1;
+      accepted_before = env.drv.accepted;
+      env.axi.reset_cache();
+      env.rs.clear();
+      env.rs.refresh();
+      env.axi.wait_init_done();
+      ports.enable = 1;
+
+      // 17 keys accepted back to back with the result port stalled, then
+      // the port closes
+      repeat (60) @(posedge clk_i);
+      check(env.drv.accepted - accepted_before == RESULT_DEPTH, $sformatf(
+            "%0d keys accepted after the reset with the result port stalled",
+            env.drv.accepted - accepted_before
+            ));
+      env.mon.hold_low = 0;
+      stop_keys();
+      drain();
+    end
+  endtask
+
+  // ==========================================================================
+  // Unused key bits
+  // ==========================================================================
+  // Every hit key is sent twice, the second time with bits 319:296 and, for
+  // IPv4, the upper 96 address bits redrawn. Both must give one result.
+  task automatic test_ignored_bits();
+    macl_key_item_t             item;
+    macl_key_t                  key;
+    logic           [TAG_W-1:0] first_tag;
+    int                         pairs;
+    int                         differ;
+    macl_seen_t                 a;
+    macl_seen_t                 b;
+
+    env.axi.set_bank_mode(1, MODE_IPV6);
+    env.axi.wait_idle();
+    env.rgen.gen_bounds(env.rs);
+    env.axi.load_bounds();
+    env.rgen.fill(env.rs, 0, NumRules);
+    preload(2'b11);
+    ports.enable = 1;
+
+    drain();
+    first_tag = env.drv.next_tag;
+    pairs = 400;
+    for (int i = 0; i < pairs; i++) begin
+      item = env.kgen.from_rule(env.rs.by_type[i%2][rng.below(env.rs.by_type[i%2].size())],
+                                rng.chance(20));
+      env.drv.push(item);
+      key = item.data;
+      key.unused = 24'(rng.next32());
+      if (item.ktype == MODE_IPV4) begin
+        key.src[ADDR_W-1:V4_ADDR_W] = rng.bits128();
+        key.dst[ADDR_W-1:V4_ADDR_W] = rng.bits128();
+      end
+      item.data = key;
+      env.drv.push(item);
+    end
+    env.drv.valid_percent = 95;
+    env.mon.ready_percent = 85;
+    drain();
+    @(posedge clk_i);
+
+    differ = 0;
+    for (int i = 0; i < pairs; i++) begin
+      int tag_a = int'(TAG_W'(first_tag + 2 * i));
+      int tag_b = int'(TAG_W'(first_tag + 2 * i + 1));
+
+      check(seen_by_tag.exists(tag_a) && seen_by_tag.exists(tag_b), $sformatf(
+            "pair %0d: result of tag %0d or %0d missing", i, tag_a, tag_b));
+      a = seen_by_tag[tag_a];
+      b = seen_by_tag[tag_b];
+      if (a !== b) begin
+        differ++;
+        $display("[%s] pair %0d: hit %0d index %0d action %h, then hit %0d index %0d action %h",
+                 test_name, i, a.hit, a.index, a.action, b.hit, b.index, b.action);
+      end
+    end
+    $display("[%s] %0d key pairs that differ only in ignored bits, %0d gave different results",
+             test_name, pairs, differ);
+    check(differ == 0, "a result depends on ignored key bits");
+  endtask
+
+  // ==========================================================================
+  // Bank 1 switched while bank 0 serves IPv6 keys
+  // ==========================================================================
+  task automatic test_switch_v6();
+    int         index;
+    macl_mode_e mode;
+
+    env.axi.set_bank_mode(0, MODE_IPV6);
+    env.axi.wait_idle();
+    env.rgen.gen_bounds(env.rs);
+    env.axi.load_bounds();
+    env.rgen.fill(env.rs, 0, NumRules);
+    preload(2'b11);
+    env.sb.clear_stats();
+    env.kgen.v6_percent = 50;
+    ports.updates_expected = 1;
+    ports.enable = 1;
+
+    for (int n = 0; n < 4; n++) begin
+      saturate(100, 100);
+      clear_tally();
+      env.drv.clear_measure();
+      env.drv.measure = 1;
+      mode = macl_mode_e'(n % 2 == 0);
+      env.axi.set_bank_mode(1, mode);
+      env.rs.refresh();
+      for (int i = 0; i < 8; i++) begin
+        index = BankRules + rng.below((mode == MODE_IPV6) ? RulesPerModule : BankRules);
+        env.axi.write_rule(index, env.rgen.gen_rule(mode));
+        env.rs.refresh();
+      end
+      env.axi.wait_idle();
+      repeat (100) @(posedge clk_i);
+      env.drv.measure = 0;
+      $display(
+          "[%s] MEASURED bank 1 to %s: %0d keys in %0d cycles, fewest in a 16-cycle window %0d, %0d IPv6 hits in bank 0",
+          test_name, mode.name(), env.drv.measured_keys, env.drv.measured_cycles,
+          env.drv.min_window, tally_hits[MODE_IPV6][0]);
+      check(env.drv.min_window >= 15, "fewer than 15 keys in a 16-cycle window");
+      check(tally_hits[MODE_IPV6][0] > 200, "bank 0 served too few IPv6 keys during the switch");
+    end
+    stop_keys();
+    drain();
+    check(env.sb.strict_failed == 0 && env.sb.latency_max == LATENCY, "latency not 16");
+  endtask
+
   // ==========================================================================
   // Dispatcher
   // ==========================================================================
@@ -1124,8 +2377,12 @@ module tb_top #(
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     $display("[%s] seed %0d", test_name, seed);
 
-    env = new(tb_if, {32'(seed), 32'h4D41434C}, RulesPerModule);
-    rng = new({32'(seed), 32'h0BADCAFE});
+    env   = new(tb_if, {32'(seed), 32'h4D41434C}, RulesPerModule);
+    rng   = new({32'(seed), 32'h0BADCAFE});
+    ports = new(tb_if);
+    fork
+      ports.run();
+    join_none
     start_up();
 
     case (test_name)
@@ -1146,6 +2403,19 @@ module tb_top #(
       "frontdoor_v6":  test_frontdoor_v6();
       "selfcheck":     test_selfcheck();
       "bank_switch":   test_bank_switch();
+      "credits":       test_credits();
+      "checker_edges": test_checker_edges();
+      "v6_full":       test_v6_full();
+      "mixed_reverse": test_mixed_reverse();
+      "switch_back":   test_switch_back();
+      "field_bits":    test_field_bits();
+      "override_mix":  test_override_mix();
+      "withdraw":      test_withdraw();
+      "soak":          test_soak();
+      "all_match_v6":  test_all_match_v6();
+      "reset_state":   test_reset_state();
+      "ignored_bits":  test_ignored_bits();
+      "switch_v6":     test_switch_v6();
       default:         fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

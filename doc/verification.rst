@@ -207,6 +207,39 @@ Sections refer to the interface specification.
                                                             common_flops:ram1r1w
    52   Top level on the macro models             13        top_macro:frontdoor_v4,                   as for the top bench
                                                             top_macro:prefix, top_macro:key_types
+   53   key_ready_o equal to a free credit and    7.1, 7.2  top:credits, top:v6_full,                 checked by the tests
+        INTAKE_EN in every cycle, res_valid_o               top:mixed_reverse, top:field_bits
+        exactly when the oldest result is due
+   54   key_ready_o independent of key_valid_i    7.1       top:credits, top:withdraw                 checked by the tests
+        and res_ready_i within a cycle
+   55   Latency 16 under short stalls, ready on   7.2       top:credits                               measured by the test
+        alternate cycles and long stalls
+   56   Forced bubble spacing checked in every    7.1       top:switch_back, top:override_mix,        checked by the tests
+        cycle under updates and backpressure                top:withdraw, top:soak,
+                                                            top:checker_edges
+   57   A key withdrawn while key_ready_o is low  7.1       top:withdraw, top:soak                    checked by the tests
+        gives no result
+   58   Checkers at 0, 65,535, equal, empty and   6.3       top:checker_edges                         checked by the test
+        byte bounds, both directions and modes
+   59   Commit checkers under saturating keys,    6.3, 8.2  top:checker_edges, top:soak               checked by the tests
+        both directions taken in one step
+   60   Both banks full in IPv6 mode, IPv4 keys   6.2       top:v6_full, top:all_match_v6             checked by the tests
+        miss
+   61   Bank 0 in IPv6 mode ahead of bank 1 in    6.2       top:mixed_reverse                         checked by the test
+        IPv4 mode, full tables
+   62   Every rule matching in two IPv6 banks,    6.1, 6.2  top:all_match_v6                          checked by the test
+        rows of bank 0 deleted under traffic
+   63   A bank switched both ways while the       11        top:switch_back, top:switch_v6            checked by the tests
+        other serves, in either mode
+   64   Every key bit of every field, by value    5, 6.1    top:field_bits                            checked by the test
+        and by wildcard, in both modes
+   65   Unused key bits and upper IPv4 address    4         top:ignored_bits, top:field_bits          checked by the tests
+        bits ignored, results compared in pairs
+   66   Commands on module and bank edge indices  8.2, 8.3  top:override_mix, top:soak                checked by the tests
+        racing lookups with a full queue          and 11
+   67   State after reset: bounds 0 hit port 0,   6.3, 12   top:reset_state, top:credits              checked by the tests
+        banks IPv4, 17 credits, outputs low two
+        edges past release, reset at full credit
    ===  ========================================  ========  ========================================  ============================================
 
 The cover properties ForcedBubble_C, CreditsExhausted_C, AwBeforeW_C,

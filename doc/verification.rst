@@ -240,6 +240,8 @@ Sections refer to the interface specification.
    67   State after reset: bounds 0 hit port 0,   6.3, 12   top:reset_state, top:credits              checked by the tests
         banks IPv4, 17 credits, outputs low two
         edges past release, reset at full credit
+   68   15 keys in 16 cycles and latency 16       7.1, 10   top:readback_load                         measured by the test
+        while readback probes take slots
    ===  ========================================  ========  ========================================  ============================================
 
 The cover properties ForcedBubble_C, CreditsExhausted_C, AwBeforeW_C,

@@ -50,6 +50,7 @@ TESTS += top:all_match_v6:80
 TESTS += top:reset_state:81
 TESTS += top:ignored_bits:82
 TESTS += top:switch_v6:83
+TESTS += top:readback_load:84
 
 # ----------------------------------------------------------------------------
 # Macro models at 256 rules per module

@@ -2369,6 +2369,67 @@ module tb_top #(
     check(env.sb.strict_failed == 0 && env.sb.latency_max == LATENCY, "latency not 16");
   endtask
 
+
+  // ==========================================================================
+  // Readback probes under saturating keys
+  // ==========================================================================
+  // Probes take slots like write-back, so intake keeps 15 keys in every 16
+  // cycles. The second readback shares its slots with a Write rule.
+  task automatic test_readback_load();
+    localparam bit [1:0] RbDone = 2'd2;
+
+    bit [31:0] value;
+    int        index;
+    int        other;
+    int        code;
+    int        polls;
+
+    env.rgen.gen_bounds(env.rs);
+    env.axi.load_bounds();
+    env.rgen.fill(env.rs, 0, NumRules);
+    preload(2'b11);
+    env.sb.clear_stats();
+    ports.updates_expected = 1;
+    ports.enable = 1;
+    saturate(100, 100);
+    env.drv.clear_measure();
+    env.drv.measure = 1;
+
+    for (int n = 0; n < 2; n++) begin
+      index = env.rs.by_type[0][rng.below(env.rs.by_type[0].size())];
+      env.axi.doorbell(OP_READ_RULE, index, 0, 0, code);
+      check(code == 0, $sformatf("Read rule of %0d refused with code %0d", index, code));
+      if (n == 1) begin
+        do
+        other = rng.below(NumRules);
+        while (other % BankRules % RulesPerModule == index % BankRules % RulesPerModule);
+        env.axi.write_rule(other, env.rgen.gen_rule(MODE_IPV4));
+        env.rs.refresh();
+      end
+      polls = 0;
+      do begin
+        repeat (64) @(posedge clk_i);
+        env.axi.read_reg(REG_RB_STATUS, value);
+        polls++;
+      end while (value[1:0] != RbDone && polls < 2000);
+      check(value[1:0] == RbDone, $sformatf("readback of %0d ended in state %0d", index, value[1:0]
+            ));
+      check(value[2] == 1'b1 && value[27:16] == 12'(index), $sformatf(
+            "readback of %0d: RB_STATUS %h", index, value));
+      env.axi.write_reg(REG_RB_CTRL, 32'h1);
+    end
+    env.drv.measure = 0;
+    stop_keys();
+    drain();
+    $display(
+        "[%s] MEASURED during two readbacks: %0d keys in %0d cycles, fewest in a 16-cycle window %0d, %0d forced bubbles",
+        test_name, env.drv.measured_keys, env.drv.measured_cycles, env.drv.min_window,
+        env.drv.measured_bubbles);
+    check(env.drv.min_window >= 15, "fewer than 15 keys in a 16-cycle window");
+    check(env.drv.measured_bubbles > 500, "too few forced bubbles for the probes");
+    check(env.sb.strict_failed == 0 && env.sb.latency_max == LATENCY, "latency not 16");
+  endtask
+
   // ==========================================================================
   // Dispatcher
   // ==========================================================================
@@ -2416,6 +2477,7 @@ module tb_top #(
       "reset_state":   test_reset_state();
       "ignored_bits":  test_ignored_bits();
       "switch_v6":     test_switch_v6();
+      "readback_load": test_readback_load();
       default:         fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -1631,6 +1631,13 @@ module tb_top #(
     check(env.rs.by_type[1].size() == 2 * RulesPerModule && env.rs.by_type[0].size() == 0,
           "IPv6 rule counts");
     broaden_rules(15);
+
+    // Bank 0 rules all want source bit 127 clear, so that a broad rule there
+    // cannot hide bank 1 from every key.
+    for (int i = 0; i < int'(RulesPerModule); i++) begin
+      env.rs.rule[i].src_mask[ADDR_W-1]  = 1'b1;
+      env.rs.rule[i].src_value[ADDR_W-1] = 1'b0;
+    end
     preload(2'b11);
     env.axi.set_default_action(rng.next32());
     ports.enable = 1;

@@ -242,6 +242,8 @@ Sections refer to the interface specification.
         edges past release, reset at full credit
    68   15 keys in 16 cycles and latency 16       7.1, 10   top:readback_load                         measured by the test
         while readback probes take slots
+   69   Commit checkers and a Write rule naming   6.3, 8.2  top:commit_then_write                     checked by the test
+        a moved checker, doorbells back to back
    ===  ========================================  ========  ========================================  ============================================
 
 The cover properties ForcedBubble_C, CreditsExhausted_C, AwBeforeW_C,

@@ -51,6 +51,7 @@ TESTS += top:reset_state:81
 TESTS += top:ignored_bits:82
 TESTS += top:switch_v6:83
 TESTS += top:readback_load:84
+TESTS += top:commit_then_write:85
 
 # ----------------------------------------------------------------------------
 # Macro models at 256 rules per module

@@ -2437,6 +2437,100 @@ module tb_top #(
     check(env.sb.strict_failed == 0 && env.sb.latency_max == LATENCY, "latency not 16");
   endtask
 
+
+  // ==========================================================================
+  // Commit checkers and a Write rule naming a moved checker, back to back
+  // ==========================================================================
+  // The rule is staged before the commit, so the two doorbells are only a
+  // few cycles apart, and keys between them must see neither, the commit, or
+  // both.
+  task automatic test_commit_then_write();
+    logic           [ADDR_W-1:0] dst;
+    macl_bounds_t                set_a    [NUM_CHECKERS];
+    macl_bounds_t                set_b    [NUM_CHECKERS];
+    macl_rule_t                  r;
+    macl_key_item_t              item;
+    macl_key_t                   key;
+    int                          index;
+    int                          number;
+    int                          p;
+    longint                      commit_b;
+    longint                      min_gap;
+
+    min_gap = 1000;
+    for (int c = 0; c < NUM_CHECKERS; c++) begin
+      int unsigned lo;
+
+      lo = rng.below(30000);
+      set_a[c] = '{lower: 16'(lo), upper: 16'(lo + rng.below(500))};
+      lo = 32768 + rng.below(30000);
+      set_b[c] = '{lower: 16'(lo), upper: 16'(lo + rng.below(500))};
+    end
+    env.axi.set_bank_mode(1, MODE_IPV6);
+    env.rs.bounds[0] = set_a;
+    env.rs.bounds[1] = set_a;
+    env.axi.load_bounds();
+    env.rs.add(RulesPerModule - 1, env.rgen.match_all());
+    env.rs.add(BankRules + RulesPerModule - 1, env.rgen.match_all());
+    frontdoor_load(0, NumRules - 1);
+    env.axi.wait_idle();
+    ports.updates_expected = 1;
+    ports.enable = 1;
+    env.drv.valid_percent = 100;
+    env.mon.ready_percent = 95;
+    env.drv.keys_left = -1;
+    env.drv.enable = 1;
+    env.kgen.hit_percent = 0;
+    env.kgen.v6_percent = 30;
+
+    for (int n = 0; n < 40; n++) begin
+      index  = (n % 2) * BankRules + rng.below(RulesPerModule - 1);
+      number = rng.below(NUM_CHECKERS);
+      dst    = rng.bits128();
+      r      = host_rule(dst, env.rs.type_of(index));
+      if (rng.chance(50)) begin
+        r.sport_use_checker = 1;
+        r.sport_checker     = 4'(number);
+      end else begin
+        r.dport_use_checker = 1;
+        r.dport_checker     = 4'(number);
+      end
+
+      // new shadow set and the staged rule first
+      for (int d = 0; d < 2; d++) begin
+        for (int c = 0; c < NUM_CHECKERS; c++) begin
+          env.axi.set_shadow(d, c, (n % 2 == 0) ? set_b[c] : set_a[c]);
+        end
+      end
+      env.axi.stage_rule(r);
+
+      // keys at the old and new range of the number, to the new rule
+      for (int m = 0; m < 24; m++) begin
+        item = key_to(dst, env.rs.type_of(index));
+        key  = item.data;
+        p    = port_in((m % 2 == 0) ? set_a[number] : set_b[number]);
+        if (r.sport_use_checker) key.sport = 16'(p);
+        else key.dport = 16'(p);
+        item.data = key;
+        env.drv.push(item);
+      end
+      env.axi.commit_checkers();
+      commit_b = env.axi.last_b_edge;
+      env.axi.command(OP_WRITE_RULE, index, 0, 0);
+      if (env.axi.last_w_edge - commit_b < min_gap) min_gap = env.axi.last_w_edge - commit_b;
+      env.rs.add(index, r);
+      for (int d = 0; d < 2; d++) env.rs.bounds[d] = (n % 2 == 0) ? set_b : set_a;
+      while (env.drv.queue.size() > 0) @(posedge clk_i);
+      env.axi.delete_rule(index);
+      repeat (rng.below(20)) @(posedge clk_i);
+    end
+    stop_keys();
+    drain();
+    $display("[%s] Write rule W handshake %0d edges or more after the B of its Commit checkers",
+             test_name, min_gap);
+    check(min_gap <= 4, "the two doorbells were not back to back");
+  endtask
+
   // ==========================================================================
   // Dispatcher
   // ==========================================================================
@@ -2454,38 +2548,39 @@ module tb_top #(
     start_up();
 
     case (test_name)
-      "empty":         test_empty();
-      "prefix":        test_prefix();
-      "full_range":    test_full_range();
-      "multi_checker": test_multi_checker();
-      "all_match":     test_all_match();
-      "index_edges":   test_index_edges();
-      "mixed":         test_mixed();
-      "key_types":     test_key_types();
-      "random_full":   test_random_full();
-      "latency":       test_latency();
-      "throughput":    test_throughput();
-      "stall":         test_stall();
-      "reset":         test_reset();
-      "frontdoor_v4":  test_frontdoor_v4();
-      "frontdoor_v6":  test_frontdoor_v6();
-      "selfcheck":     test_selfcheck();
-      "bank_switch":   test_bank_switch();
-      "credits":       test_credits();
-      "checker_edges": test_checker_edges();
-      "v6_full":       test_v6_full();
-      "mixed_reverse": test_mixed_reverse();
-      "switch_back":   test_switch_back();
-      "field_bits":    test_field_bits();
-      "override_mix":  test_override_mix();
-      "withdraw":      test_withdraw();
-      "soak":          test_soak();
-      "all_match_v6":  test_all_match_v6();
-      "reset_state":   test_reset_state();
-      "ignored_bits":  test_ignored_bits();
-      "switch_v6":     test_switch_v6();
-      "readback_load": test_readback_load();
-      default:         fail($sformatf("unknown test %s", test_name));
+      "empty":             test_empty();
+      "prefix":            test_prefix();
+      "full_range":        test_full_range();
+      "multi_checker":     test_multi_checker();
+      "all_match":         test_all_match();
+      "index_edges":       test_index_edges();
+      "mixed":             test_mixed();
+      "key_types":         test_key_types();
+      "random_full":       test_random_full();
+      "latency":           test_latency();
+      "throughput":        test_throughput();
+      "stall":             test_stall();
+      "reset":             test_reset();
+      "frontdoor_v4":      test_frontdoor_v4();
+      "frontdoor_v6":      test_frontdoor_v6();
+      "selfcheck":         test_selfcheck();
+      "bank_switch":       test_bank_switch();
+      "credits":           test_credits();
+      "checker_edges":     test_checker_edges();
+      "v6_full":           test_v6_full();
+      "mixed_reverse":     test_mixed_reverse();
+      "switch_back":       test_switch_back();
+      "field_bits":        test_field_bits();
+      "override_mix":      test_override_mix();
+      "withdraw":          test_withdraw();
+      "soak":              test_soak();
+      "all_match_v6":      test_all_match_v6();
+      "reset_state":       test_reset_state();
+      "ignored_bits":      test_ignored_bits();
+      "switch_v6":         test_switch_v6();
+      "readback_load":     test_readback_load();
+      "commit_then_write": test_commit_then_write();
+      default:             fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
   end

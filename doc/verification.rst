@@ -207,42 +207,56 @@ Sections refer to the interface specification.
                                                             common_flops:ram1r1w
    52   Top level on the macro models             13        top_macro:frontdoor_v4,                   as for the top bench
                                                             top_macro:prefix, top_macro:key_types
-   53   key_ready_o equal to a free credit and    7.1, 7.2  top:credits, top:v6_full,                 checked by the tests
+   53   ERROR_CODE kept over accepted doorbells,  8.4, 9.3  upd:error_code                            checked by the test
+        ERROR writes and other SLVERR accesses,
+        staging kept after every doorbell kind
+   54   STATUS.BUSY, RB_STATE and the readback    9.2, 10   upd:readback_states                       checked by the test
+        registers in IDLE, BUSY, DONE and
+        SUPERSEDED, RELEASE in IDLE
+   55   Reset with B, R and results waiting,      11, 12    upd:reset_regs                            checked by the test
+        with AW or W alone, reset values
+   56   Second write or read offered before the   9.1, 11   upd:axi_order                             checked by the test
+        response of the first
+   57   CTRL write on key_ready_o, IRQ_ENABLE     7.1,      upd:write_timing                          checked by the test
+        and IRQ_STATUS writes on irq_o, reads     9.1, 9.4
+        racing writes
+   58   BAD_INDEX for an index of 4R or more      8.4       upd_small:index_range                     checked by the test
+   59   key_ready_o equal to a free credit and    7.1, 7.2  top:credits, top:v6_full,                 checked by the tests
         INTAKE_EN in every cycle, res_valid_o               top:mixed_reverse, top:field_bits
         exactly when the oldest result is due
-   54   key_ready_o independent of key_valid_i    7.1       top:credits, top:withdraw                 checked by the tests
+   60   key_ready_o independent of key_valid_i    7.1       top:credits, top:withdraw                 checked by the tests
         and res_ready_i within a cycle
-   55   Latency 16 under short stalls, ready on   7.2       top:credits                               measured by the test
+   61   Latency 16 under short stalls, ready on   7.2       top:credits                               measured by the test
         alternate cycles and long stalls
-   56   Forced bubble spacing checked in every    7.1       top:switch_back, top:override_mix,        checked by the tests
+   62   Forced bubble spacing checked in every    7.1       top:switch_back, top:override_mix,        checked by the tests
         cycle under updates and backpressure                top:withdraw, top:soak,
                                                             top:checker_edges
-   57   A key withdrawn while key_ready_o is low  7.1       top:withdraw, top:soak                    checked by the tests
+   63   A key withdrawn while key_ready_o is low  7.1       top:withdraw, top:soak                    checked by the tests
         gives no result
-   58   Checkers at 0, 65,535, equal, empty and   6.3       top:checker_edges                         checked by the test
+   64   Checkers at 0, 65,535, equal, empty and   6.3       top:checker_edges                         checked by the test
         byte bounds, both directions and modes
-   59   Commit checkers under saturating keys,    6.3, 8.2  top:checker_edges, top:soak               checked by the tests
+   65   Commit checkers under saturating keys,    6.3, 8.2  top:checker_edges, top:soak               checked by the tests
         both directions taken in one step
-   60   Both banks full in IPv6 mode, IPv4 keys   6.2       top:v6_full, top:all_match_v6             checked by the tests
+   66   Both banks full in IPv6 mode, IPv4 keys   6.2       top:v6_full, top:all_match_v6             checked by the tests
         miss
-   61   Bank 0 in IPv6 mode ahead of bank 1 in    6.2       top:mixed_reverse                         checked by the test
+   67   Bank 0 in IPv6 mode ahead of bank 1 in    6.2       top:mixed_reverse                         checked by the test
         IPv4 mode, full tables
-   62   Every rule matching in two IPv6 banks,    6.1, 6.2  top:all_match_v6                          checked by the test
+   68   Every rule matching in two IPv6 banks,    6.1, 6.2  top:all_match_v6                          checked by the test
         rows of bank 0 deleted under traffic
-   63   A bank switched both ways while the       11        top:switch_back, top:switch_v6            checked by the tests
+   69   A bank switched both ways while the       11        top:switch_back, top:switch_v6            checked by the tests
         other serves, in either mode
-   64   Every key bit of every field, by value    5, 6.1    top:field_bits                            checked by the test
+   70   Every key bit of every field, by value    5, 6.1    top:field_bits                            checked by the test
         and by wildcard, in both modes
-   65   Unused key bits and upper IPv4 address    4         top:ignored_bits, top:field_bits          checked by the tests
+   71   Unused key bits and upper IPv4 address    4         top:ignored_bits, top:field_bits          checked by the tests
         bits ignored, results compared in pairs
-   66   Commands on module and bank edge indices  8.2, 8.3  top:override_mix, top:soak                checked by the tests
+   72   Commands on module and bank edge indices  8.2, 8.3  top:override_mix, top:soak                checked by the tests
         racing lookups with a full queue          and 11
-   67   State after reset: bounds 0 hit port 0,   6.3, 12   top:reset_state, top:credits              checked by the tests
+   73   State after reset: bounds 0 hit port 0,   6.3, 12   top:reset_state, top:credits              checked by the tests
         banks IPv4, 17 credits, outputs low two
         edges past release, reset at full credit
-   68   15 keys in 16 cycles and latency 16       7.1, 10   top:readback_load                         measured by the test
+   74   15 keys in 16 cycles and latency 16       7.1, 10   top:readback_load                         measured by the test
         while readback probes take slots
-   69   Commit checkers and a Write rule naming   6.3, 8.2  top:commit_then_write                     checked by the test
+   75   Commit checkers and a Write rule naming   6.3, 8.2  top:commit_then_write                     checked by the test
         a moved checker, doorbells back to back
    ===  ========================================  ========  ========================================  ============================================
 
@@ -266,11 +280,14 @@ its B response (WriteWithCommit_C).
 (RulesPerModule 2, V4Strides 3, V6Strides 6, BubbleSpacing 4, QueueDepth 4,
 eight rules), read with ``read_slang`` so that every memory is the flip-flop
 array of its wrapper. Each harness states its properties as immediate
-assertions over auxiliary state. The same properties are written as
-concurrent SVA in checker modules bound into every ``macl_top`` of the
-top-level benches, so ``make test`` runs them in Verilator. A proof passes only
-when ``sby`` exits 0, so a failed, undecided, crashed or timed-out proof fails
-the target. Table 6 lists the proofs.
+assertions over auxiliary state. The order and progress harnesses share one
+wrapper around ``macl_top`` (``macl_top_fv``). The same properties are
+written as concurrent SVA in checker modules bound into every ``macl_top`` of
+the top-level benches, so ``make test`` runs them in Verilator. The progress
+bounds are declared once, in ``macl_fv_pkg``, for the proof and the bound
+checker alike. A proof passes only when ``sby`` exits 0, so a failed,
+undecided, crashed or timed-out proof fails the target. Table 6 lists the
+proofs.
 
 .. table:: Table 6. Proofs
 
@@ -306,13 +323,20 @@ The atomicity proof is bounded at depth 26, which is below its target. One
 Write rule written back under a saturating key stream ends about 67 cycles
 after its commit, and the first commit comes about 7 cycles after reset, so
 a depth of 90 is needed to cover one whole write-back and the lookup behind
-it. The cost of a step doubles from step 22, and neither smtbmc nor abc bmc3
-reached further within a CI run. Depth 26 covers keys accepted up to about
-four cycles after the first commands that follow reset. The proof issues no
-Read rule or DEFAULT_ACTION write, and at three IPv4 strides the checker hits
-are outside the key, so the atomic take-over of a bound set is checked in
-simulation only. The harness, the admissible window and the runs are given
-in ``dv/formal/atomicity/README.rst``.
+it. From step 22, where a command can first race a checked lookup, the cost
+of a step roughly doubles with every engine tried: abc bmc3 with its default
+solver, Glucose or CaDiCaL, btormc, and smtbmc with yices or bitwuzla. A
+build with BubbleSpacing 2 and a run with the undefined values of the design
+set to zero grew at the same rate, and abc pdr gave no result. None of them
+went past depth 26 within a CI run, so the proof stays at that depth.
+Depth 26 covers keys accepted up to about four cycles after the first
+commands that follow reset. An inductive proof would need invariants that
+tie the stride tables, the action memory and the queue to the abstract rule
+set, and none is built. The proof issues no Read rule or DEFAULT_ACTION
+write, and at three IPv4 strides the checker hits are outside the key, so
+the atomic take-over of a bound set is checked in simulation only. The
+harness, the admissible window and the runs are given in
+``dv/formal/atomicity/README.rst``.
 
 5 Results
 =========
@@ -352,3 +376,90 @@ reach them. Each hit its bin in its own run at 128 rules per module, and
    StatusSetDuringClear_C       upd:irq_clear_race. Writes of 1 to IRQ_STATUS back to back
                                 while the queue drains, so that one write meets the event.
    ===========================  ===============================================================
+
+6 Requirements trace
+====================
+
+Table 7 traces each requirement of the block to the section that states it
+and to the test, proof or target that checks it. Interface and Architecture
+name the two specifications, Verification this plan, and Mutants the notes in
+``dv/mutants``. Where a check is missing or short of its target, the row says
+so. The outcome of each run is given in Section 5 and in the README.
+
+.. table:: Table 7. Requirements trace
+
+   ==================================  ====================  ======================================================
+   Requirement                         Specification         Check
+   ==================================  ====================  ======================================================
+   4,096 IPv4, 2,048 IPv6 or 2,048     Interface 2, 6.2      top:random_full (4,096 IPv4), top:mixed (2,048 plus
+   plus 1,024 mixed rules in two                             1,024). No test fills both banks with 2,048 IPv6
+   banks                                                     rules.
+   StrideBV with 4-bit strides,        Architecture 1, 3     reduce:random, reduce_full:random, top:random_full
+   modules of 1,024 rules, degree-4
+   encoders, parallel arrangement
+   Key of 136 or 328 bits in 34 or 82  Interface 4, 5        top:selfcheck (stride compiler against the model),
+   strides                                                   top:prefix, top:frontdoor_v6
+   16 range checkers per port field,   Interface 6.1, 6.3    top:full_range, top:multi_checker, top:frontdoor_v4
+   a port matched by value and mask
+   or by one checker
+   Double-buffered bounds taking       Interface 6.3, 8.2    upd:commit_shadow, upd:random_gaps against the prefix
+   effect atomically                                         rule. Not in a proof, because the formal build
+                                                             searches no checker hit.
+   Lower index wins, 32-bit action,    Interface 6.2, 9.5    top:index_edges, reduce:prio_random, top:empty,
+   default action on a miss                                  upd:default_action
+   Bank mode set at run time, one      Interface 8.1, 11     top:bank_switch, upd:bank_switch, upd:mode_queued
+   bank switched while the other
+   serves
+   Key stream with type, flag and      Interface 3, 7        Scoreboard of every top-level test, order.sby
+   tag, results in order with the tag
+   Intake only while the result        Interface 7.1, 7.2    top:stall, order.sby
+   buffer has room, stalls never
+   stretch latency
+   Latency of exactly 16 cycles with   Interface 7.2         Every result taken with res_ready_i high since
+   a full table and saturating                               acceptance, in every top-level test. top:latency,
+   updates                                                   top:throughput and upd:saturate require it of every
+                                                             key.
+   At least 15 keys in 16 cycles       Interface 7.1         top:throughput, upd:saturate, upd:bubbles,
+   under that update load                                    progress_intake.sby
+   Rule commits within 300 cycles of   Interface 8.2, 8.3    upd:burst4. Every update-bench test also requires the
+   its doorbell                                              B response within 8 cycles of W.
+   A lookup racing an update sees the  Interface 8.2         Prefix check of the update bench in every test,
+   whole old or the whole new rule                           upd:burst4, upd:override_race.
+                                                             atomicity/macl_atomicity.sby is bounded at depth 26,
+                                                             short of one write-back.
+   Update engine: column writes,       Architecture 6        engine:random, engine:four_writes, upd:random_gaps,
+   valid bit cleared first and set                           progress_engine.sby
+   last, reserved and idle slots
+   Registers, command queue and        Interface 8, 9, 10    upd:regmap, upd:errors, upd:burst4,
+   readback of any rule over                                 upd:readback_fields, upd:read_supersede, upd:irq
+   AXI4-Lite
+   Outcome or freedom of order         Interface 11          The rows of Table 3 for Section 11. Reset against an
+   wherever requests meet                                    open AXI handshake or a waiting result has no test.
+   /0 and /128 prefixes                Interface 6.1         top:prefix
+   Range of 0 to 65,535 against a      Interface 6.1, 6.3    top:full_range
+   don't-care checker
+   A key hitting several checkers      Interface 6.3         top:multi_checker
+   Every rule matching                 Interface 6.1         top:all_match
+   Reset alone, in mid-traffic, and    Interface 12          top:reset, upd:reset_mid, upd:reset_ready
+   an access in the first cycle after
+   it
+   No port accepts a transfer in       Interface 12          Result monitor of every top-level test while rst_ni is
+   reset                                                     low, upd:reset_mid for AXI until two edges after it
+                                                             rises
+   Proofs of ordering and atomicity    Verification 4        make formal. Order and progress complete, atomicity
+   with two banks, three strides and                         bounded at depth 26.
+   eight rules
+   Coverage of 90 % of lines and       Verification 2, 5     make coverage. It failed on two cover bins in the last
+   branches, cover points of the test                        full run (Section 5).
+   plan
+   30 mutants, each killed,            Mutants 1             make mutants
+   equivalent or waived
+   Lint and elaboration of every       README                make lint, make elab
+   shipped build
+   533 MHz on ASAP7, synthesis and     Architecture 8, 9     make synth met setup at WC before placement. make pnr
+   layout                                                    has not passed (known issues of the README).
+   Netlist test and reset from X       Verification 1        make netlist on the synthesized netlist of the layout
+                                                             build, not on a routed one
+   Review of the plan with failing     Design review 2       Each finding names its test or run
+   cases
+   ==================================  ====================  ======================================================

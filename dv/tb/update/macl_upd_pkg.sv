@@ -202,6 +202,12 @@ package macl_upd_pkg;
     macl_upd_words_t   staging;
     macl_upd_bounds_t  shadow;
 
+    // pacing limits; stress replaces the environment master by the paced one
+    bit                stress;
+    int unsigned       gap_max          = 6;
+    int unsigned       b_delay_max      = 3;
+    int unsigned       r_pacing         = 0;
+
     // doorbell statistics
     int                doorbells;
     int                refused[int];
@@ -399,11 +405,15 @@ package macl_upd_pkg;
       int unsigned gap;
 
       lock_write();
-      gap = 1 + rng.below(6);
+      if (stress && order == ORDER_RANDOM) order = macl_upd_order_e'(1 + rng.below(3));
+      gap = 1 + rng.below(gap_max);
       case (order)
-        ORDER_AW_FIRST: write_ordered(addr, data, strb, 0, gap, rng.below(3), resp, track_cmd);
-        ORDER_W_FIRST:  write_ordered(addr, data, strb, gap, 0, rng.below(3), resp, track_cmd);
-        ORDER_TOGETHER: write_ordered(addr, data, strb, 0, 0, rng.below(3), resp, track_cmd);
+        ORDER_AW_FIRST:
+        write_ordered(addr, data, strb, 0, gap, rng.below(b_delay_max), resp, track_cmd);
+        ORDER_W_FIRST:
+        write_ordered(addr, data, strb, gap, 0, rng.below(b_delay_max), resp, track_cmd);
+        ORDER_TOGETHER:
+        write_ordered(addr, data, strb, 0, 0, rng.below(b_delay_max), resp, track_cmd);
         default: begin
           axi.write(addr, data, strb, resp, track_cmd);
           last_w_edge = axi.last_w_edge;
@@ -416,6 +426,7 @@ package macl_upd_pkg;
     task automatic read(bit [11:0] addr, output bit [31:0] data, output bit [1:0] resp,
                         input int unsigned pacing = 0);
       lock_read();
+      if (stress && pacing == 0) pacing = r_pacing;
       if (pacing == 0) axi.read(addr, data, resp);
       else read_paced(addr, rng.below(pacing + 1), rng.below(pacing + 1), data, resp);
       rd_busy = 0;
@@ -547,16 +558,24 @@ package macl_upd_pkg;
     // decide it.
     task automatic doorbell(int op, int index, int bank, int mode, output macl_upd_db_t db,
                             input macl_upd_order_e order = ORDER_RANDOM);
-      bit         [ 31:0] word;
+      doorbell_word(macl_regs_doorbell(op, index, bank, mode), db, order);
+    endtask
+
+    // Any DOORBELL word, reserved bits included
+    task automatic doorbell_word(bit [31:0] word, output macl_upd_db_t db,
+                                 input macl_upd_order_e order = ORDER_RANDOM);
       bit         [ 31:0] code_word;
       int                 model_code;
       int                 cmd;
       int                 flags;
+      int                 op;
+      int                 index;
       bit         [671:0] fields;
       macl_mode_e         mode_now;
 
-      word = macl_regs_doorbell(op, index, bank, mode);
-      cmd  = tl.push(word, model_code);
+      op    = int'(reg_field("DOORBELL.OPCODE", word));
+      index = int'(reg_field("DOORBELL.INDEX", word));
+      cmd   = tl.push(word, model_code);
       if (op == int'(OP_READ_RULE)) begin
         flags = macl_model_readback(tl.at(cmd), index & (rs.num_rules() - 1), fields);
         mode_now = macl_mode_e
@@ -831,6 +850,7 @@ package macl_upd_pkg;
     macl_upd_word_t    w_data;
     macl_upd_strb_t    w_strb;
     longint            w_edge;
+    longint            aw_edge;
     longint            first_bvalid;
     int                cur_cmd;
 
@@ -1016,36 +1036,24 @@ package macl_upd_pkg;
       bit [1:0] resp;
       int       code;
 
-      if (vif.s_axi_awvalid_i === 1'b1 && vif.s_axi_awready_o === 1'b1) begin
-        if (have_aw) error($sformatf("second AW at edge %0d before B", now));
-        have_aw = 1;
-        aw_addr = vif.s_axi_awaddr_i;
-      end
-      if (vif.s_axi_wvalid_i === 1'b1 && vif.s_axi_wready_o === 1'b1) begin
-        if (have_w) error($sformatf("second W at edge %0d before B", now));
-        have_w       = 1;
-        w_data       = vif.s_axi_wdata_i;
-        w_strb       = vif.s_axi_wstrb_i;
-        w_edge       = now;
-        first_bvalid = -1;
-      end
-      if (have_aw && have_w && !pushed) begin
-        pushed  = 1;
-        cur_cmd = 0;
-        if (aw_addr == off_doorbell) begin
-          cur_cmd = tl.push(w_data, code);
-          tl.set_w(cur_cmd, w_edge);
-        end
-      end
-
+      // The B handshake of one write and the AW or W handshake of the next
+      // may share an edge, so the response is taken first.
       if (vif.s_axi_bvalid_o === 1'b1) begin
         if (!(have_aw && have_w)) error($sformatf("BVALID at edge %0d before AW and W", now));
         if (first_bvalid < 0) begin
           first_bvalid = now;
-          if (check_b_latency && pushed && cur_cmd > 0 && now - w_edge > longint'(b_limit)) begin
+          // counted from the later of the AW and W handshakes, because the
+          // slave cannot answer before both
+          if (check_b_latency && pushed && cur_cmd > 0 &&
+              now - (aw_edge > w_edge ? aw_edge : w_edge) > longint'(b_limit)) begin
             b_late++;
             error($sformatf(
-                  "doorbell %h: BVALID %0d cycles after W, limit %0d", w_data, now - w_edge, b_limit
+                  "doorbell %h: BVALID %0d cycles after W (AW at %0d, W at %0d), limit %0d",
+                  w_data,
+                  now - w_edge,
+                  aw_edge,
+                  w_edge,
+                  b_limit
                   ));
           end
         end
@@ -1066,6 +1074,29 @@ package macl_upd_pkg;
           have_aw = 0;
           have_w  = 0;
           pushed  = 0;
+        end
+      end
+
+      if (vif.s_axi_awvalid_i === 1'b1 && vif.s_axi_awready_o === 1'b1) begin
+        if (have_aw) error($sformatf("second AW at edge %0d before B", now));
+        have_aw = 1;
+        aw_addr = vif.s_axi_awaddr_i;
+        aw_edge = now;
+      end
+      if (vif.s_axi_wvalid_i === 1'b1 && vif.s_axi_wready_o === 1'b1) begin
+        if (have_w) error($sformatf("second W at edge %0d before B", now));
+        have_w       = 1;
+        w_data       = vif.s_axi_wdata_i;
+        w_strb       = vif.s_axi_wstrb_i;
+        w_edge       = now;
+        first_bvalid = -1;
+      end
+      if (have_aw && have_w && !pushed) begin
+        pushed  = 1;
+        cur_cmd = 0;
+        if (aw_addr == off_doorbell) begin
+          cur_cmd = tl.push(w_data, code);
+          tl.set_w(cur_cmd, w_edge);
         end
       end
     endfunction

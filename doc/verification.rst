@@ -207,6 +207,27 @@ Sections refer to the interface specification.
                                                             common_flops:ram1r1w
    52   Top level on the macro models             13        top_macro:frontdoor_v4,                   as for the top bench
                                                             top_macro:prefix, top_macro:key_types
+   53   Every offset of the register space,       8.4, 9.1  upd:regsweep                              checked by the test
+        reserved bits, DOORBELL reserved bits,    9.2
+        an index of 4R or more
+   54   Reads meeting writes of every writable    9.1, 11   upd:axi_pace                              checked by the test
+        register, a second write offered while
+        a response waits, long response stalls
+   55   Reset with an AXI transfer half done      12        upd:reset_axi                             checked by the test
+   56   Every command kind, open readbacks and    8.2, 9.5  upd:soak                                  checked by the test
+        DEFAULT_ACTION writes at full key rate    10
+        with paced AXI handshakes
+   57   Readback through younger commands on      10        upd:read_other_row                        checked by the test
+        other rows and on the other bank
+   58   Set bank mode to the mode the bank has    8.1, 11   upd:mode_same                             checked by the test
+   59   Doorbell meeting the release of the last  8.3, 11   upd:queue_edge                            checked by the test
+        queue entry
+   60   Write action on an index never written    8.1       upd:action_unwritten                      checked by the test
+        or flushed by Set bank mode
+   61   Read rule behind queued commands on its   10        upd:read_queued                           checked by the test
+        bank and row
+   62   RB_DONE set in the cycle of its W1C       9.4       upd:irq_rb_race                           checked by the test
+        clear
    ===  ========================================  ========  ========================================  ============================================
 
 The cover properties ForcedBubble_C, CreditsExhausted_C, AwBeforeW_C,

@@ -30,6 +30,8 @@ UPD_TESTS := regmap:1 saturate:2 burst4:3 read_v6_write:4 mixed_catchall:5 \
              read_mode_write:13 read_supersede:14 reset_mid:15 irq:17 \
              reset_ready:18 default_action:19 netlist:20 override_race:21 \
              staging_race:22 mode_queued:23 bubbles:24 \
-             action_rule:25 irq_clear_race:26
+             action_rule:25 irq_clear_race:26 regsweep:27 axi_pace:28 \
+             reset_axi:29 soak:30 read_other_row:31 mode_same:32 \
+             queue_edge:33 action_unwritten:34 read_queued:35 irq_rb_race:36
 
 TESTS += $(addprefix upd:,$(UPD_TESTS))

@@ -462,14 +462,17 @@ module tb_update #(
       focus.add_index(index);
       focus.add(r, env.rs.type_of(index));
       regs.write_rule(index, r, db);
+      soak_note(op, index, 0);
     end else if (roll < 62) begin
       op = OP_DELETE_RULE;
       focus.add_index(index);
       regs.delete_rule(index, db);
+      soak_note(op, index, 0);
     end else if (roll < 78) begin
       op = OP_WRITE_ACTION;
       focus.add_index(index);
       regs.write_action(index, rng.next32(), db);
+      soak_note(op, index, 0);
     end else if (roll < 88) begin
       op = OP_COMMIT_CHECKERS;
       for (int i = 0; i < 1 + int'(rng.below(3)); i++) begin
@@ -495,17 +498,20 @@ module tb_update #(
       op   = OP_SET_BANK_MODE;
       bank = rng.below(NUM_BANKS);
       regs.set_bank_mode(bank, macl_mode_e'(rng.below(2)), db);
+      soak_note(op, 0, bank);
       if (db.resp == RESP_OKAY) begin
         for (int i = 0; i < 4; i++) begin
           index = random_index(bank, rng.chance(50));
           r = env.rgen.gen_rule(env.rs.type_of(index));
           focus.add(r, env.rs.type_of(index));
           regs.write_rule(index, r, db);
+          soak_note(OP_WRITE_RULE, index, 0);
         end
       end
     end else begin
       op = OP_WRITE_ACTION;
       regs.write_action(index, rng.next32(), db);
+      soak_note(op, index, 0);
     end
   endtask
 
@@ -2691,6 +2697,1225 @@ module tb_update #(
     regs.write_named("IRQ_ENABLE", 0);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Helpers of the tests below
+  // --------------------------------------------------------------------------
+  localparam int AccessNone = 0;
+  localparam int AccessRo = 1;
+  localparam int AccessRw = 2;
+  localparam int AccessW1c = 3;
+  localparam int AccessWo = 4;
+
+  // Access kind and used bits of an aligned offset, from the register map
+  function automatic int access_of(bit [11:0] addr, output bit [31:0] used);
+    bit [11:0] offset;
+
+    used = '1;
+    case (addr)
+      REG_ID, REG_CONFIG: return AccessRo;
+      REG_CTRL: begin
+        used = 32'h0000_0001;
+        return AccessRw;
+      end
+      REG_STATUS: begin
+        used = 32'h0000_037F;
+        return AccessRo;
+      end
+      REG_ERROR: begin
+        used = 32'h0000_000F;
+        return AccessW1c;
+      end
+      REG_ERROR_CODE: begin
+        used = 32'h0000_0007;
+        return AccessRo;
+      end
+      REG_IRQ_STATUS: begin
+        used = 32'h0000_0007;
+        return AccessW1c;
+      end
+      REG_IRQ_ENABLE: begin
+        used = 32'h0000_0007;
+        return AccessRw;
+      end
+      REG_DEFAULT_ACTION: return AccessRw;
+      REG_DOORBELL, REG_RB_CTRL: begin
+        used = '0;
+        return AccessWo;
+      end
+      REG_RB_STATUS: begin
+        used = 32'h0FFF_000F;
+        return AccessRo;
+      end
+      default: ;
+    endcase
+
+    // staging and readback words
+    if (addr >= REG_STAGING && addr <= REG_STAGING + 12'h050 ||
+        addr >= REG_RB_STAGING && addr <= REG_RB_STAGING + 12'h050) begin
+      offset = (addr >= REG_RB_STAGING) ? addr - REG_RB_STAGING : addr - REG_STAGING;
+      if (offset == 12'h048) used = 32'h0000_FFFF;
+      if (offset == 12'h04C) used = 32'h0000_8F8F;
+      return (addr >= REG_RB_STAGING) ? AccessRo : AccessRw;
+    end
+
+    // checker bounds
+    if (addr >= REG_SRC_SHADOW && addr < REG_SRC_ACTIVE) return AccessRw;
+    if (addr >= REG_SRC_ACTIVE && addr < REG_DST_ACTIVE + 12'h040) return AccessRo;
+    used = '0;
+    return AccessNone;
+  endfunction
+
+  function automatic bit [31:0] strobe_mask(bit [3:0] strb);
+    bit [31:0] mask;
+
+    for (int i = 0; i < 4; i++) mask[8*i+:8] = {8{strb[i]}};
+    return mask;
+  endfunction
+
+  // Keeps the register layer's caches in step with a write made by hand
+  task automatic note_write(bit [11:0] addr, bit [31:0] value);
+    for (int k = 0; k < STAGING_WORDS; k++) begin
+      if (addr == staging_addr(k)) begin
+        regs.staging[k] = value;
+        env.axi.staging_cache[k] = value;
+        regs.tl.set_staging(k, value);
+      end
+    end
+    for (int d = 0; d < 2; d++) begin
+      for (int k = 0; k < NUM_CHECKERS; k++) begin
+        if (addr == reg_addr(d == 0 ? "SRC_SHADOW" : "DST_SHADOW", k)) begin
+          regs.shadow[d][k] = value;
+          regs.tl.set_shadow(d, k, value);
+        end
+      end
+    end
+  endtask
+
+  // Results go to the update scoreboard alone, which knows the visibility
+  // window of DEFAULT_ACTION writes
+  task automatic update_scoreboard_only();
+    macl_timeline   spare_tl;
+    macl_scoreboard spare;
+
+    spare_tl = new(RulesPerModule);
+    spare = new(spare_tl);
+    spare.max_report = 0;
+    env.drv.sb = spare;
+    env.mon.sb = spare;
+  endtask
+
+  // The bound atomicity checker fails a result that leaves before the
+  // response of a write it races, which a held BREADY or a late AW allows.
+  // It is switched off while such writes are made, and back on once every
+  // key that raced them has its result. The update scoreboard checks every
+  // result throughout.
+  task automatic atomicity_checker(bit on);
+`ifndef MACL_NETLIST
+    if (on) begin
+      cycles(2 * LATENCY);
+      $asserton(0, dut.u_atomicity_sva);
+    end else begin
+      $assertoff(0, dut.u_atomicity_sva);
+    end
+`endif
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Every word of the register space, reserved bits, DOORBELL reserved bits
+  // --------------------------------------------------------------------------
+  task automatic test_regsweep();
+    macl_upd_db_t            db;
+    macl_upd_status_t        st;
+    macl_upd_status_t        st_before;
+    macl_rule_t              r;
+    bit               [31:0] value;
+    bit               [31:0] used;
+    bit               [31:0] reserved;
+    bit               [31:0] error_code;
+    bit               [11:0] addr;
+    bit               [31:0] saved      [bit [11:0]];
+    int                      access;
+    int                      unmapped;
+    int                      state;
+    longint                  at_edge;
+    int                      rule_ops   [4];
+
+    setup_full(MODE_IPV4, MODE_IPV6, 50);
+    regs.wait_idle();
+    regs.write_named("IRQ_STATUS", reg_const("IRQ_ALL"));
+    regs.write_named("ERROR", reg_const("ERROR_ALL"));
+    regs.read_status(st_before);
+    regs.read_named("ERROR_CODE", error_code);
+
+    // reads of every aligned word and of one unaligned address in each
+    unmapped = 0;
+    for (int a = 0; a < 4096; a += 4) begin
+      addr   = 12'(a);
+      access = access_of(addr, used);
+      if (access == AccessNone) begin
+        unmapped++;
+        regs.read_reg(addr, value, RESP_SLVERR);
+        check(value == 0, $sformatf("unmapped %h reads %h", addr, value));
+        continue;
+      end
+      regs.read_reg(addr, value);
+      check((value & ~used) == 0, $sformatf("reserved bits of %h read %h", addr, value));
+      if (access == AccessRw) saved[addr] = value;
+      regs.read_reg(addr + 12'(1 + rng.below(3)), value, RESP_SLVERR);
+      check(value == 0, $sformatf("unaligned read near %h returned %h", addr, value));
+    end
+    check_eq("unmapped words in the map", unmapped, 1024 - 118);
+
+    // read-write registers keep exactly their fields
+    foreach (saved[a]) begin
+      void'(access_of(a, used));
+      regs.write_reg(a, '1);
+      regs.read_reg(a, value);
+      check_eq($sformatf("register %h after writing all ones", a), value, used);
+      regs.write_reg(a, '0, RESP_OKAY, ORDER_TOGETHER);
+      regs.read_reg(a, value);
+      check_eq($sformatf("register %h after writing 0", a), value, 0);
+      regs.write_reg(a, saved[a]);
+    end
+    regs.write_named("ERROR", '1);
+    regs.write_named("IRQ_STATUS", '1);
+    regs.read_named("ERROR", value);
+    check_eq("ERROR after writing all ones", value, 0);
+    regs.read_named("IRQ_STATUS", value);
+    check_eq("IRQ_STATUS after writing all ones", value, 0);
+
+    // writes to every unmapped word and beside every read-write word
+    for (int a = 0; a < 4096; a += 4) begin
+      addr = 12'(a);
+      if (access_of(addr, used) == AccessNone) begin
+        regs.write_reg(addr, rng.next32(), RESP_SLVERR, macl_upd_order_e'(rng.below(4)));
+      end
+    end
+    foreach (saved[a]) begin
+      regs.write_reg(a + 12'(1 + rng.below(3)), rng.next32(), RESP_SLVERR,
+                     macl_upd_order_e'(rng.below(4)));
+    end
+    foreach (saved[a]) begin
+      regs.read_reg(a, value);
+      check_eq($sformatf("register %h after writes elsewhere", a), value, saved[a]);
+    end
+    regs.read_status(st);
+    check_eq("STATUS after writes elsewhere", st.raw, st_before.raw);
+    regs.read_named("ERROR", value);
+    check_eq("ERROR after writes elsewhere", value, 0);
+    regs.read_named("IRQ_STATUS", value);
+    check_eq("IRQ_STATUS after writes elsewhere", value, 0);
+    regs.read_named("ERROR_CODE", value);
+    check_eq("ERROR_CODE after writes elsewhere", value, error_code);
+
+    // DOORBELL words with reserved bits set act as the same word without them
+    reserved = ~(macl_regs_field_mask("DOORBELL.INDEX") | macl_regs_field_mask("DOORBELL.BANK") |
+                 macl_regs_field_mask("DOORBELL.MODE") | macl_regs_field_mask("DOORBELL.OPCODE"));
+    traffic(60, 40);
+    focus_percent = 50;
+    for (int n = 0; n < 30; n++) begin
+      bit [31:0] word;
+      int        op;
+      int        index;
+      int        bank;
+      int        mode;
+
+      index = random_usable();
+      bank  = rng.below(2);
+      mode  = rng.below(2);
+      r     = '0;
+      case (n % 10)
+        0, 3, 6: begin
+          op = OP_WRITE_RULE;
+          r  = env.rgen.gen_rule(env.rs.type_of(index));
+          focus.add_index(index);
+          focus.add(r, env.rs.type_of(index));
+          regs.stage_rule(r);
+        end
+        1, 7: begin
+          op       = OP_WRITE_ACTION;
+          r.action = rng.next32();
+          focus.add_index(index);
+          regs.stage_word(STG_ACTION, r.action);
+        end
+        2, 8: begin
+          op = OP_DELETE_RULE;
+          focus.add_index(index);
+        end
+        4: begin
+          macl_bounds_t bounds;
+
+          op = OP_COMMIT_CHECKERS;
+          bounds.lower = 16'(rng.below(2000));
+          bounds.upper = bounds.lower + 16'(rng.below(20000));
+          regs.set_shadow(rng.below(2), rng.below(NUM_CHECKERS), bounds);
+        end
+        5: op = OP_READ_RULE;
+        default: begin
+          op   = OP_SET_BANK_MODE;
+          bank = 1;
+          mode = !env.rs.mode[1];
+        end
+      endcase
+      word = macl_regs_doorbell(op, index, bank, mode) | (rng.next32() & reserved);
+      if ((word & reserved) == 0) word |= reserved & ~(reserved - 1);
+      for (int attempt = 0; attempt < 400; attempt++) begin
+        regs.doorbell_word(word, db);
+        if (db.resp == RESP_OKAY || db.code != int'(ERR_QUEUE_FULL)) break;
+        cycles(2 + rng.below(8));
+      end
+      check(db.resp == RESP_OKAY, $sformatf("doorbell %h refused with code %0d", word, db.code));
+      regs.note_command(op, index, bank, mode, r);
+      if (op == OP_READ_RULE) begin
+        regs.wait_readback(state, at_edge);
+        check(state == int'(RB_DONE), $sformatf("readback of %h ended in state %0d", word, state));
+        regs.check_readback(rng.below(4));
+        regs.release_readback();
+      end
+    end
+
+    // an index of 4R or more, where the build leaves such indices
+    rule_ops = '{OP_WRITE_RULE, OP_DELETE_RULE, OP_WRITE_ACTION, OP_READ_RULE};
+    if (NumRules < 4096) begin
+      foreach (rule_ops[i]) begin
+        regs.doorbell(rule_ops[i], int'(NumRules) + int'(rng.below(4096 - NumRules)), 0, 0, db);
+        expect_code(db, ERR_BAD_INDEX, $sformatf("opcode %0d on an index of 4R or more", rule_ops[i]
+                    ));
+      end
+    end else begin
+      $display("[%s] every 12-bit index is below 4R in this build", test_name);
+    end
+    regs.wait_idle();
+    cycles(200);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // AXI pacing: reads meeting writes of every writable register, a master
+  // that offers the next write while a response waits, doorbells with long
+  // response stalls
+  // --------------------------------------------------------------------------
+  bit eager_watch;
+  int eager_aw;
+  int eager_w;
+  int eager_b;
+
+  always @(posedge clk_i) begin
+    if (eager_watch && out_of_reset) begin
+      if (tb_if.s_axi_bvalid_o === 1'b1 && tb_if.s_axi_bready_i === 1'b1) eager_b++;
+      if (tb_if.s_axi_awvalid_i === 1'b1 && tb_if.s_axi_awready_o === 1'b1) begin
+        eager_aw++;
+        if (eager_aw > eager_b + 1) begin
+          fail(
+              $sformatf(
+              "AW %0d accepted at edge %0d with %0d responses taken", eager_aw, tb_if.cycle, eager_b
+              ));
+        end
+      end
+      if (tb_if.s_axi_wvalid_i === 1'b1 && tb_if.s_axi_wready_o === 1'b1) begin
+        eager_w++;
+        if (eager_w > eager_b + 1) begin
+          fail($sformatf(
+               "W %0d accepted at edge %0d with %0d responses taken", eager_w, tb_if.cycle, eager_b
+               ));
+        end
+      end
+    end
+  end
+
+  // Writes offered back to back on AW and W, BREADY held low for a while
+  // before each response. A valid stays high between back-to-back offers,
+  // because Verilator drops the later of two nonblocking writes of one
+  // signal made at one time step across a loop iteration.
+  task automatic eager_writes(bit [11:0] addr[$], bit [31:0] data[$]);
+    int count;
+
+    count = addr.size();
+    regs.lock_write();
+    eager_aw    = 0;
+    eager_w     = 0;
+    eager_b     = 0;
+    eager_watch = 1;
+    fork
+      begin
+        for (int k = 0; k < count; k++) begin
+          if (rng.chance(30)) begin
+            tb_if.s_axi_awvalid_i <= 1'b0;
+            cycles(1 + rng.below(3));
+          end
+          tb_if.s_axi_awvalid_i <= 1'b1;
+          tb_if.s_axi_awaddr_i  <= addr[k];
+          do @(posedge clk_i); while (tb_if.s_axi_awready_o !== 1'b1);
+        end
+        tb_if.s_axi_awvalid_i <= 1'b0;
+      end
+      begin
+        for (int k = 0; k < count; k++) begin
+          if (rng.chance(30)) begin
+            tb_if.s_axi_wvalid_i <= 1'b0;
+            cycles(1 + rng.below(3));
+          end
+          tb_if.s_axi_wvalid_i <= 1'b1;
+          tb_if.s_axi_wdata_i  <= data[k];
+          tb_if.s_axi_wstrb_i  <= 4'hF;
+          do @(posedge clk_i); while (tb_if.s_axi_wready_o !== 1'b1);
+        end
+        tb_if.s_axi_wvalid_i <= 1'b0;
+      end
+      begin
+        for (int k = 0; k < count; k++) begin
+          int waited = 0;
+
+          do begin
+            @(posedge clk_i);
+            if (++waited > 2000) fail($sformatf("no response to eager write %0d", k));
+          end while (tb_if.s_axi_bvalid_o !== 1'b1);
+          cycles(rng.below(30));
+          tb_if.s_axi_bready_i <= 1'b1;
+          do @(posedge clk_i); while (tb_if.s_axi_bvalid_o !== 1'b1);
+          check(tb_if.s_axi_bresp_o === RESP_OKAY, $sformatf(
+                "eager write %0d to %h answered %0d", k, addr[k], tb_if.s_axi_bresp_o));
+          tb_if.s_axi_bready_i <= 1'b0;
+        end
+      end
+    join
+    cycles(2);
+    eager_watch = 0;
+    check_eq("responses to eager writes", eager_b, count);
+    regs.wr_busy = 0;
+  endtask
+
+  task automatic test_axi_pace();
+    macl_upd_db_t        db;
+    bit           [11:0] addr;
+    bit           [31:0] used;
+    bit           [31:0] old_value;
+    bit           [31:0] new_value;
+    bit           [31:0] data;
+    bit           [31:0] got;
+    bit           [ 3:0] strb;
+    bit           [ 1:0] write_resp;
+    bit           [ 1:0] read_resp;
+    bit           [11:0] targets     [$];
+    bit           [11:0] eager_addr  [$];
+    bit           [31:0] eager_data  [$];
+    bit           [31:0] final_value [bit [11:0]];
+    int                  access;
+    int                  early;
+    int                  late;
+    int                  open_window;
+    int                  op;
+    string               what;
+
+    setup_full(MODE_IPV4, MODE_IPV6, 60, 1);
+    update_scoreboard_only();
+    miss_percent = 20;
+    traffic(100, 40, 90);
+    cycles(50);
+
+    // every writable register but DOORBELL and RB_CTRL
+    for (int k = 0; k < STAGING_WORDS; k++) targets.push_back(staging_addr(k));
+    for (int k = 0; k < NUM_CHECKERS; k += 3) begin
+      targets.push_back(reg_addr("SRC_SHADOW", k));
+      targets.push_back(reg_addr("DST_SHADOW", k));
+    end
+    targets.push_back(reg_addr("DEFAULT_ACTION"));
+    targets.push_back(reg_addr("IRQ_ENABLE"));
+    targets.push_back(reg_addr("CTRL"));
+    targets.push_back(reg_addr("ERROR"));
+    targets.push_back(reg_addr("IRQ_STATUS"));
+
+    // A read meets a write of the same register with wide AW to W gaps and
+    // long response stalls on both channels.
+    atomicity_checker(0);
+    early = 0;
+    late = 0;
+    open_window = 0;
+    for (int i = 0; i < 160; i++) begin
+      addr   = targets[rng.below(targets.size())];
+      access = access_of(addr, used);
+      if (access == AccessW1c) begin
+        regs.doorbell(12 + rng.below(4), 0, 0, 0, db);
+        check(db.resp == RESP_SLVERR, "bad opcode accepted");
+      end
+      regs.read_reg(addr, old_value);
+      data = rng.next32();
+      strb = 4'(rng.next32());
+      if (addr == reg_addr("CTRL")) data[0] = 1'b1;
+      if (access == AccessW1c) new_value = old_value & ~(data & strobe_mask(strb));
+      else new_value = ((old_value & ~strobe_mask(strb)) | (data & strobe_mask(strb))) & used;
+      fork
+        begin
+          regs.lock_write();
+          regs.write_ordered(addr, data, strb, rng.chance(50) ? 0 : rng.below(25), rng.chance(50
+                             ) ? 0 : rng.below(25), rng.below(30), write_resp);
+          regs.wr_busy = 0;
+        end
+        begin
+          cycles(rng.below(30));
+          regs.read_paced(addr, 0, rng.below(20), got, read_resp);
+        end
+      join
+      check(write_resp == RESP_OKAY && read_resp == RESP_OKAY, $sformatf(
+            "write and read of %h answered %0d and %0d", addr, write_resp, read_resp));
+      note_write(addr, new_value);
+      what = $sformatf(
+          "read of %h at edge %0d, write of %h/%b W %0d B %0d, before %h",
+          addr,
+          regs.last_ar_edge,
+          data,
+          strb,
+          regs.last_w_edge,
+          regs.last_b_edge,
+          old_value
+      );
+      if (regs.last_ar_edge <= regs.last_w_edge) begin
+        early++;
+        check_eq(what, got, old_value);
+      end else if (regs.last_ar_edge > regs.last_b_edge) begin
+        late++;
+        check_eq(what, got, new_value);
+      end else begin
+        open_window++;
+        check(got == old_value || got == new_value, {what, ": neither value"});
+      end
+      regs.read_reg(addr, got);
+      check_eq({what, ": value after the write"}, got, new_value);
+    end
+    $display("[%s] read against write: %0d reads before the W, %0d after the B, %0d between",
+             test_name, early, late, open_window);
+    check(early >= 20 && late >= 20, "too few reads on one side of a write");
+
+    // Each AW and W offered as soon as the previous one was taken. No second
+    // write may be taken before the first response.
+    for (int n = 0; n < 4; n++) begin
+      eager_addr.delete();
+      eager_data.delete();
+      final_value.delete();
+      for (int k = 0; k < 12; k++) begin
+        addr = (k % 3 == 2) ? reg_addr("DEFAULT_ACTION") : staging_addr(rng.below(STAGING_WORDS));
+        void'(access_of(addr, used));
+        data = rng.next32();
+        eager_addr.push_back(addr);
+        eager_data.push_back(data);
+        final_value[addr] = data & used;
+      end
+      eager_writes(eager_addr, eager_data);
+      foreach (final_value[a]) begin
+        regs.read_reg(a, got);
+        check_eq($sformatf("register %h after eager writes", a), got, final_value[a]);
+        note_write(a, final_value[a]);
+      end
+    end
+
+    // Commands with long response stalls and wide channel gaps on every
+    // access, keys saturating
+    regs.stress      = 1;
+    regs.gap_max     = 25;
+    regs.b_delay_max = 40;
+    regs.r_pacing    = 25;
+    traffic(100, 40);
+    for (int i = 0; i < 24; i++) begin
+      if (i % 6 == 5) regs.write_reg(reg_addr("DEFAULT_ACTION"), rng.next32());
+      else random_command(0, 0, op);
+    end
+    regs.wait_idle();
+    regs.stress = 0;
+    atomicity_checker(1);
+    $display("[%s] doorbells under response stalls: W to B %0d..%0d cycles", test_name,
+             usb.commit_min, usb.commit_max);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset with an AXI transfer half done
+  // --------------------------------------------------------------------------
+  task automatic test_reset_axi();
+    bit     [31:0] value;
+    bit     [31:0] used;
+    bit     [31:0] first_data;
+    bit     [31:0] second_data;
+    bit     [11:0] first_addr;
+    bit     [11:0] second_addr;
+    bit     [ 1:0] resp;
+    int            kind;
+    int            word;
+    longint        at_edge;
+    string         kind_name   [5];
+
+    kind_name = '{"AW taken, W not", "W taken, AW not", "B waiting", "R waiting", "AR just taken"};
+    traffic(100, 40);
+    cycles(50);
+    for (int n = 0; n < 15; n++) begin
+      kind = n % 5;
+      case (rng.below(
+          4
+      ))
+        0: first_addr = reg_addr("DEFAULT_ACTION");
+        1: first_addr = reg_addr("IRQ_ENABLE");
+        2: first_addr = reg_addr("DOORBELL");
+        default: first_addr = staging_addr(rng.below(STAGING_WORDS));
+      endcase
+      first_data = rng.next32();
+      if (first_addr == reg_addr("DOORBELL")) begin
+        first_data = macl_regs_doorbell(OP_WRITE_ACTION, random_usable(), 0, 0);
+      end
+      do begin
+        word = rng.below(STAGING_WORDS);
+        second_addr = staging_addr(word);
+      end while (second_addr == first_addr);
+      second_data = rng.next32();
+
+      // the transfer left half done
+      regs.lock_write();
+      regs.lock_read();
+      case (kind)
+        0: begin
+          tb_if.s_axi_awvalid_i <= 1'b1;
+          tb_if.s_axi_awaddr_i  <= first_addr;
+          do @(posedge clk_i); while (tb_if.s_axi_awready_o !== 1'b1);
+          tb_if.s_axi_awvalid_i <= 1'b0;
+        end
+        1: begin
+          tb_if.s_axi_wvalid_i <= 1'b1;
+          tb_if.s_axi_wdata_i  <= first_data;
+          tb_if.s_axi_wstrb_i  <= 4'hF;
+          do @(posedge clk_i); while (tb_if.s_axi_wready_o !== 1'b1);
+          tb_if.s_axi_wvalid_i <= 1'b0;
+        end
+        2: begin
+          tb_if.s_axi_awvalid_i <= 1'b1;
+          tb_if.s_axi_awaddr_i  <= first_addr;
+          tb_if.s_axi_wvalid_i  <= 1'b1;
+          tb_if.s_axi_wdata_i   <= first_data;
+          tb_if.s_axi_wstrb_i   <= 4'hF;
+          fork
+            begin
+              do @(posedge clk_i); while (tb_if.s_axi_awready_o !== 1'b1);
+              tb_if.s_axi_awvalid_i <= 1'b0;
+            end
+            begin
+              do @(posedge clk_i); while (tb_if.s_axi_wready_o !== 1'b1);
+              tb_if.s_axi_wvalid_i <= 1'b0;
+            end
+          join
+          do @(posedge clk_i); while (tb_if.s_axi_bvalid_o !== 1'b1);
+        end
+        default: begin
+          tb_if.s_axi_arvalid_i <= 1'b1;
+          tb_if.s_axi_araddr_i  <= reg_addr("ID");
+          do @(posedge clk_i); while (tb_if.s_axi_arready_o !== 1'b1);
+          tb_if.s_axi_arvalid_i <= 1'b0;
+          if (kind == 3) do @(posedge clk_i); while (tb_if.s_axi_rvalid_o !== 1'b1);
+        end
+      endcase
+      if (kind != 4) cycles(rng.below(6));
+
+      // the master drops its valids and readies with the reset
+      tb_if.s_axi_awvalid_i <= 1'b0;
+      tb_if.s_axi_wvalid_i  <= 1'b0;
+      tb_if.s_axi_arvalid_i <= 1'b0;
+      tb_if.s_axi_bready_i  <= 1'b0;
+      tb_if.s_axi_rready_i  <= 1'b0;
+      assert_reset(2 + rng.below(4));
+      release_reset();
+      regs.wr_busy = 0;
+      regs.rd_busy = 0;
+
+      // nothing left over: no response, and the next write and read pair up
+      // with their own address
+      for (int i = 0; i < 6; i++) begin
+        @(posedge clk_i);
+        check(tb_if.s_axi_bvalid_o === 1'b0 && tb_if.s_axi_rvalid_o === 1'b0, $sformatf(
+              "%s: BVALID %b RVALID %b %0d edges after reset",
+              kind_name[kind],
+              tb_if.s_axi_bvalid_o,
+              tb_if.s_axi_rvalid_o,
+              i + 1
+              ));
+      end
+      regs.write_reg(second_addr, second_data, RESP_OKAY,
+                     (kind == 0) ? ORDER_W_FIRST : ORDER_AW_FIRST);
+      void'(access_of(second_addr, used));
+      note_write(second_addr, second_data & used);
+      regs.read_reg(second_addr, value);
+      check_eq($sformatf("%s: register %h after reset and one write", kind_name[kind], second_addr),
+               value, second_data & used);
+      regs.read_reg(first_addr, value);
+      check_eq($sformatf("%s: register %h after reset", kind_name[kind], first_addr), value, 0);
+      regs.read_named("CONFIG", value);
+      check_eq($sformatf("%s: CONFIG.LOG2_RULES after reset", kind_name[kind]), reg_field(
+               "CONFIG.LOG2_RULES", value), $clog2(RulesPerModule));
+      regs.wait_status("STATUS.INIT_DONE", 1, 2000, at_edge);
+      cycles(50 + rng.below(100));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Long random run: every command kind, readbacks left open, default
+  // action writes, intake toggles, keys at full rate, paced AXI handshakes
+  // --------------------------------------------------------------------------
+  int soak_read_index = -1;
+  bit soak_read_conflict;
+  bit soak_read_rewrite;
+
+  // A younger command on the bank and row of an open readback may end it
+  // as superseded
+  function automatic void soak_note(int op, int index, int bank);
+    int row_bits;
+
+    if (soak_read_index < 0) return;
+    row_bits = $clog2(RulesPerModule);
+    if (op == OP_SET_BANK_MODE && bank == env.rs.bank_of(soak_read_index)) soak_read_conflict = 1;
+    if (op inside {OP_WRITE_RULE, OP_DELETE_RULE, OP_WRITE_ACTION} && env.rs.bank_of(
+            index
+        ) == env.rs.bank_of(
+            soak_read_index
+        ) && index % int'(RulesPerModule) == soak_read_index % int'(RulesPerModule)) begin
+      soak_read_conflict = 1;
+    end
+  endfunction
+
+  task automatic test_soak();
+    macl_upd_db_t        db;
+    macl_rule_t          r;
+    bit           [31:0] value;
+    int                  state;
+    int                  index;
+    int                  bank;
+    int                  roll;
+    int                  count            [int];
+    int                  reads_done;
+    int                  reads_superseded;
+    int                  default_writes;
+    longint              at_edge;
+    longint              start;
+
+    setup_full(macl_mode_e'(rng.below(2)), macl_mode_e'(rng.below(2)), 80, 1);
+    update_scoreboard_only();
+    miss_percent     = 15;
+    regs.gap_max     = 12;
+    regs.b_delay_max = 20;
+    regs.r_pacing    = 12;
+    reads_done       = 0;
+    reads_superseded = 0;
+    default_writes   = 0;
+    start            = longint'(tb_if.cycle);
+    for (int phase = 0; phase < 8; phase++) begin
+      // paced handshakes in every other phase
+      if (phase % 2 == 0) begin
+        atomicity_checker(0);
+        regs.stress = 1;
+      end else begin
+        regs.stress = 0;
+        atomicity_checker(1);
+      end
+      traffic((phase % 3 == 0) ? 100 : 70 + rng.below(31), rng.below(101),
+              (phase % 4 == 3) ? 70 + rng.below(31) : 100);
+      focus_percent = 20 + rng.below(50);
+      for (int i = 0; i < 10; i++) begin
+        roll = rng.below(100);
+        if (roll < 10) begin
+          regs.write_reg(reg_addr("DEFAULT_ACTION"), rng.next32(), RESP_OKAY, ORDER_RANDOM,
+                         4'(rng.next32()));
+          default_writes++;
+          continue;
+        end
+        if (roll < 30 && soak_read_index < 0) begin
+          index = random_usable();
+          regs.doorbell(OP_READ_RULE, index, 0, 0, db);
+          check(db.resp == RESP_OKAY, $sformatf(
+                "Read rule of %0d refused with code %0d", index, db.code));
+          soak_read_index    = index;
+          soak_read_conflict = 0;
+          soak_read_rewrite  = rng.chance(30);
+          count[OP_READ_RULE] = count.exists(OP_READ_RULE) ? count[OP_READ_RULE] + 1 : 1;
+          continue;
+        end
+        if (roll < 34) begin
+          regs.write_named("CTRL", 0);
+          cycles(rng.below(80));
+          regs.write_named("CTRL", reg_place("CTRL.INTAKE_EN", 1));
+          continue;
+        end
+
+        // a command on the row of the open readback for some readbacks
+        if (soak_read_index >= 0 && soak_read_rewrite) begin
+          soak_read_rewrite = 0;
+          index = soak_read_index;
+          if (!env.rs.usable(index)) index = random_usable();
+          r = env.rgen.gen_rule(env.rs.type_of(index));
+          focus.add_index(index);
+          focus.add(r, env.rs.type_of(index));
+          regs.write_rule(index, r, db);
+          soak_note(OP_WRITE_RULE, index, 0);
+          count[OP_WRITE_RULE] = count.exists(OP_WRITE_RULE) ? count[OP_WRITE_RULE] + 1 : 1;
+        end else begin
+          // no Set bank mode while a readback is open, so that most end DONE
+          random_command(soak_read_index < 0, 0, roll);
+          count[roll] = count.exists(roll) ? count[roll] + 1 : 1;
+        end
+        if (rng.chance(40)) cycles(rng.below(150));
+
+        // close the readback once it has ended
+        if (soak_read_index >= 0) begin
+          regs.read_named("RB_STATUS", value);
+          state = int'(reg_field("RB_STATUS.STATE", value));
+          if (state == int'(RB_DONE)) begin
+            regs.check_readback(rng.below(4));
+            regs.release_readback();
+            reads_done++;
+            soak_read_index = -1;
+          end else if (state == int'(RB_SUPERSEDED)) begin
+            check(soak_read_conflict, $sformatf(
+                  "readback of %0d superseded with no younger command on its row or bank",
+                  soak_read_index
+                  ));
+            regs.release_readback();
+            reads_superseded++;
+            soak_read_index = -1;
+          end
+        end
+      end
+    end
+    if (soak_read_index >= 0) begin
+      regs.wait_readback(state, at_edge);
+      if (state == int'(RB_DONE)) begin
+        regs.check_readback();
+        reads_done++;
+      end else begin
+        check(state == int'(RB_SUPERSEDED) && soak_read_conflict, $sformatf(
+              "last readback of %0d ended in state %0d", soak_read_index, state));
+        reads_superseded++;
+      end
+      regs.release_readback();
+      soak_read_index = -1;
+    end
+    regs.wait_idle();
+    regs.stress = 0;
+    atomicity_checker(1);
+    $display(
+        "[%s] %0d cycles: %0d Write rule, %0d Delete rule, %0d Write action, %0d Commit checkers, %0d Set bank mode, %0d Read rule (%0d done, %0d superseded), %0d DEFAULT_ACTION writes",
+        test_name, longint'(tb_if.cycle) - start, count.exists(1) ? count[1] : 0, count.exists(2
+        ) ? count[2] : 0, count.exists(3) ? count[3] : 0, count.exists(4) ? count[4] : 0,
+        count.exists(5) ? count[5] : 0, count.exists(6) ? count[6] : 0, reads_done,
+        reads_superseded, default_writes);
+    check(reads_done >= 2, "too few readbacks completed");
+    check(count.exists(OP_SET_BANK_MODE), "no Set bank mode issued");
+  endtask
+
+
+  // --------------------------------------------------------------------------
+  // A readback survives younger commands on other rows and on the other bank
+  // --------------------------------------------------------------------------
+  task automatic test_read_other_row();
+    macl_upd_db_t db;
+    macl_rule_t   r;
+    int           index;
+    int           row;
+    int           other;
+    int           state;
+    longint       at_edge;
+
+    setup_full(MODE_IPV4, macl_mode_e'(rng.below(2)));
+    focus_percent = 30;
+    for (int n = 0; n < 4; n++) begin
+      traffic(100, 30);
+      cycles(50);
+      do index = random_index(0); while (!env.rs.rule.exists(index) && rng.chance(80));
+      row = index % int'(RulesPerModule);
+      regs.doorbell(OP_READ_RULE, index, 0, 0, db);
+      check(db.resp == RESP_OKAY, "Read rule refused");
+
+      // younger commands on other rows of the bank and on the other bank
+      regs.set_bank_mode(1, macl_mode_e'(!env.rs.mode[1]), db);
+      for (int i = 0; i < 4; i++) begin
+        do begin
+          other = index_of(0, rng.below(2), rng.below(RulesPerModule));
+        end while (other % int'(RulesPerModule) == row);
+        focus.add_index(other);
+        case (i % 3)
+          0: begin
+            r = env.rgen.gen_rule(MODE_IPV4);
+            focus.add(r, MODE_IPV4);
+            regs.write_rule(other, r, db);
+          end
+          1: regs.delete_rule(other, db);
+          default: regs.write_action(other, rng.next32(), db);
+        endcase
+        other = random_index(1);
+        r = env.rgen.gen_rule(env.rs.type_of(other));
+        focus.add(r, env.rs.type_of(other));
+        regs.write_rule(other, r, db);
+      end
+
+      // idle cycles let the probes finish
+      traffic(60, 30);
+      regs.wait_readback(state, at_edge);
+      check(state == int'(RB_DONE), $sformatf(
+            "readback of %0d ended in state %0d with no younger command on its row", index, state));
+      regs.check_readback(rng.below(4));
+      regs.release_readback();
+      regs.wait_queue_empty();
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Set bank mode to the mode the bank already has
+  // --------------------------------------------------------------------------
+  task automatic test_mode_same();
+    macl_upd_db_t db;
+    macl_rule_t   r;
+    int           index;
+    int           state;
+    int           old_index   [$];
+    longint       hits_before;
+
+    setup_full(MODE_IPV4, MODE_IPV6);
+    focus_percent = 60;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      traffic(100, 50);
+      focus.clear();
+      old_index.delete();
+      for (int i = 0; i < int'(BankRules) && old_index.size() < 8; i++) begin
+        index = bank * int'(BankRules) + i;
+        if (env.rs.rule.exists(index) && rng.chance(30)) begin
+          focus.add_index(index);
+          old_index.push_back(index);
+        end
+      end
+      cycles(200);
+      hits_before = usb.hits;
+
+      // every rule of the bank stops matching at the commit
+      regs.set_bank_mode(bank, env.rs.mode[bank], db);
+      check(db.resp == RESP_OKAY, "Set bank mode refused");
+      for (int i = 0; i < int'(BankRules); i++) begin
+        usb.forbid_from[bank*int'(BankRules)+i] = db.b_edge;
+      end
+      cycles(800);
+      regs.read_rule(old_index[rng.below(old_index.size())], state, 0);
+      check(state == int'(RB_DONE), $sformatf("readback ended in state %0d", state));
+      check(regs.rb_flags[0] == 0, "model holds a rule of the flushed bank");
+      regs.release_readback();
+      for (int i = 0; i < int'(BankRules); i++) usb.forbid_from.delete(bank * int'(BankRules) + i);
+
+      // the bank serves new rules
+      for (int i = 0; i < 4; i++) begin
+        index = old_index[i];
+        r = env.rgen.gen_rule(env.rs.type_of(index));
+        focus.add(r, env.rs.type_of(index));
+        regs.write_rule(index, r, db);
+      end
+      regs.wait_queue_empty();
+      cycles(400);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Doorbells at the edge of a full queue
+  // --------------------------------------------------------------------------
+  task automatic test_queue_edge();
+    macl_upd_db_t     db;
+    macl_upd_status_t st;
+    macl_rule_t       r;
+    int               index;
+    int               op;
+    int               accepted;
+    int               refused;
+    int               level_seen;
+    int               state;
+    longint           start;
+    longint           at_edge;
+
+    setup_full(MODE_IPV4, MODE_IPV6);
+    traffic(100, 40);
+    focus_percent = 30;
+    cycles(100);
+    accepted = 0;
+    refused  = 0;
+    start    = longint'(tb_if.cycle);
+    while (longint'(tb_if.cycle) - start < 5000) begin
+      regs.read_status(st);
+      level_seen = st.queue_level;
+      index = random_usable();
+      op = rng.chance(50) ? OP_DELETE_RULE : OP_WRITE_ACTION;
+      r = '0;
+      if (op == OP_WRITE_ACTION) begin
+        r.action = rng.next32();
+        regs.stage_word(STG_ACTION, r.action);
+      end
+      focus.add_index(index);
+      regs.doorbell(op, index, 0, 0, db, ORDER_TOGETHER);
+
+      // only this master rings, so the queue can only have drained since
+      if (level_seen < int'(QUEUE_DEPTH)) begin
+        check(db.resp == RESP_OKAY, $sformatf(
+              "doorbell refused with code %0d after STATUS showed QUEUE_LEVEL %0d",
+              db.code,
+              level_seen
+              ));
+      end
+      if (db.resp == RESP_OKAY) begin
+        regs.note_command(op, index, 0, 0, r);
+        accepted++;
+      end else begin
+        check_eq("code of a refused queue command", db.code, ERR_QUEUE_FULL);
+        regs.write_named("ERROR", reg_const("ERROR_ALL"));
+        refused++;
+
+        // Read rule holds no queue entry
+        if (refused == 1) begin
+          regs.doorbell(OP_READ_RULE, random_usable(), 0, 0, db, ORDER_TOGETHER);
+          check(db.resp == RESP_OKAY, $sformatf(
+                "Read rule refused with code %0d while the queue was full", db.code));
+        end
+      end
+    end
+    $display("[%s] %0d doorbells accepted, %0d refused with the queue full", test_name, accepted,
+             refused);
+    check(accepted >= 20 && refused >= 5, "queue rarely full or rarely free");
+    traffic(50, 40);
+    regs.wait_readback(state, at_edge);
+    check(state == int'(RB_DONE) || state == int'(RB_SUPERSEDED), $sformatf(
+          "readback started with the queue full ended in state %0d", state));
+    if (state == int'(RB_DONE)) regs.check_readback();
+    regs.release_readback();
+    regs.wait_idle();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Write action on an index never written and on a flushed bank
+  // --------------------------------------------------------------------------
+  task automatic test_action_unwritten();
+    macl_upd_db_t        db;
+    macl_rule_t          r;
+    int                  index;
+    int                  state;
+    bit           [31:0] action;
+    longint              hits_before;
+
+    env.rgen.gen_bounds(env.rs);
+    regs.load_bounds(env.rs.bounds);
+    regs.set_default_action(rng.next32());
+    traffic(80, 40);
+    focus_percent = 60;
+    for (int n = 0; n < 4; n++) begin
+      int bank = n % NUM_BANKS;
+
+      // a flushed bank on the second pass
+      if (n >= 2) begin
+        index = random_index(bank, 1);
+        regs.write_rule(index, env.rgen.gen_rule(env.rs.type_of(index)), db);
+        regs.wait_queue_empty();
+        regs.set_bank_mode(bank, env.rs.mode[bank], db);
+        check(db.resp == RESP_OKAY, "Set bank mode refused");
+      end else begin
+        do index = random_index(bank); while (env.rs.rule.exists(index));
+      end
+
+      // the action alone makes no rule
+      r = env.rgen.gen_rule(env.rs.type_of(index));
+      r.sport_use_checker = 0;
+      r.dport_use_checker = 0;
+      focus.clear();
+      focus.add(r, env.rs.type_of(index));
+      regs.write_action(index, rng.next32(), db);
+      check(db.resp == RESP_OKAY, "Write action refused");
+      usb.forbid_from[index] = db.b_edge;
+      regs.wait_queue_empty();
+      cycles(300);
+      regs.read_rule(index, state, 0);
+      check(state == int'(RB_DONE), $sformatf("readback ended in state %0d", state));
+      check_eq("RULE_VALID after Write action alone", regs.rb_flags[0], 0);
+      regs.release_readback();
+
+      // a Write rule brings its own staged action
+      usb.forbid_from.delete(index);
+      action   = rng.next32();
+      r.action = action;
+      focus.clear();
+      focus.add(r, env.rs.type_of(index));
+      hits_before = usb.directed_checked;
+      regs.write_rule(index, r, db);
+      check(db.resp == RESP_OKAY, "Write rule refused");
+      usb.action_from[index] = db.b_edge;
+      usb.action_need[index] = action;
+      regs.wait_queue_empty();
+      cycles(400);
+      check(usb.directed_checked - hits_before >= 20, $sformatf(
+            "rule %0d hit %0d times after its Write rule", index, usb.directed_checked - hits_before
+            ));
+      usb.action_from.delete(index);
+    end
+  endtask
+
+
+  // --------------------------------------------------------------------------
+  // Read rule behind queued commands on the same bank and row
+  // --------------------------------------------------------------------------
+  task automatic test_read_queued();
+    macl_upd_db_t     db;
+    macl_upd_status_t st;
+    macl_rule_t       r;
+    int               index;
+    int               twin;
+    int               state;
+    int               bank;
+    longint           at_edge;
+
+    setup_full(MODE_IPV4, MODE_IPV6);
+    focus_percent = 40;
+    for (int n = 0; n < 6; n++) begin
+      bank = n % NUM_BANKS;
+      traffic(100, 40);
+      cycles(50);
+
+      // slow Write rules of the other bank ahead in the queue
+      for (int i = 0; i < 2; i++) begin
+        int other = far_index(!bank);
+
+        regs.write_rule(other, env.rgen.gen_rule(env.rs.type_of(other)), db);
+      end
+
+      index = random_index(bank);
+      r = env.rgen.gen_rule(env.rs.type_of(index));
+      focus.add_index(index);
+      focus.add(r, env.rs.type_of(index));
+      case (n / 2)
+        0: begin
+          regs.write_rule(index, r, db);
+          regs.write_action(index, rng.next32(), db);
+        end
+        1: begin
+          regs.write_rule(index, r, db);
+          regs.delete_rule(index, db);
+        end
+        default: begin
+          // the twin index of the same row in the other module, where the
+          // bank has two
+          twin = index ^ int'(RulesPerModule);
+          if (!env.rs.usable(twin)) twin = index;
+          regs.write_rule(twin, r, db);
+          regs.write_action(index, rng.next32(), db);
+        end
+      endcase
+      regs.read_status(st);
+      check(st.queue_level >= 2, $sformatf("queue level %0d before the Read rule", st.queue_level));
+      regs.doorbell(OP_READ_RULE, index, 0, 0, db);
+      check(db.resp == RESP_OKAY, $sformatf("Read rule refused with code %0d", db.code));
+
+      // idle cycles let the probes finish
+      traffic(60, 40);
+      regs.wait_readback(state, at_edge);
+      check(state == int'(RB_DONE), $sformatf(
+            "readback of %0d behind older commands on its row ended in state %0d", index, state));
+      regs.check_readback(rng.below(4));
+      regs.release_readback();
+      regs.wait_queue_empty();
+    end
+  endtask
+
+
+  // --------------------------------------------------------------------------
+  // RB_DONE set while W1C writes clear it
+  // --------------------------------------------------------------------------
+  task automatic test_irq_rb_race();
+    macl_upd_db_t        db;
+    bit           [31:0] done_bit;
+    bit           [31:0] value;
+    bit           [ 1:0] resp;
+    longint              lag;
+    longint              set_edge;
+    longint              start;
+    longint              read_w;
+    longint              duration;
+    longint              w_edge   [$];
+    int                  state;
+    int                  met;
+    int                  met_last;
+    int                  index;
+
+    done_bit = reg_place("IRQ.RB_DONE", 1);
+    regs.wait_idle();
+    regs.write_named("IRQ_STATUS", reg_const("IRQ_ALL"));
+    regs.write_named("IRQ_ENABLE", done_bit);
+    traffic(0);
+
+    // Lag from a W1C write to irq_o falling, and the length of a readback
+    // with no key offered, which is the same every time
+    index = random_usable();
+    regs.doorbell(OP_READ_RULE, index, 0, 0, db);
+    check(db.resp == RESP_OKAY, "Read rule refused");
+    read_w = db.w_edge;
+    irq_first_high = -1;
+    irq_watch = 1;
+    do cycles(1); while (tb_if.irq_o !== 1'b1 && longint'(tb_if.cycle) - read_w < 20000);
+    check(tb_if.irq_o === 1'b1, "irq_o did not rise with RB_DONE enabled");
+    regs.write(reg_addr("IRQ_STATUS"), done_bit, 4'hF, resp, 0, ORDER_TOGETHER);
+    start = regs.last_w_edge;
+    cycles(6);
+    irq_watch = 0;
+    check(tb_if.irq_o === 1'b0, "irq_o high after clearing RB_DONE");
+    lag = irq_last_high + 1 - start;
+    duration = irq_first_high - lag - read_w;
+    $display("[%s] W1C to irq_o lag %0d cycles, readback set RB_DONE %0d cycles after its W",
+             test_name, lag, duration);
+    check(lag >= 1 && lag <= 4, $sformatf("irq_o fell %0d cycles after the W1C write", lag));
+    regs.release_readback();
+
+    met = 0;
+    met_last = 0;
+    for (int round = 0; round < 40; round++) begin
+      index = random_usable();
+      regs.doorbell(OP_READ_RULE, index, 0, 0, db);
+      check(db.resp == RESP_OKAY, "Read rule refused");
+      read_w = db.w_edge;
+      irq_first_high = -1;
+      irq_last_high = -1;
+      irq_watch = 1;
+
+      // back-to-back W1C writes around the expected set edge
+      while (longint'(tb_if.cycle) < read_w + duration - 12 + longint'(rng.below(8))) cycles(1);
+      w_edge.delete();
+      start = longint'(tb_if.cycle);
+      while (!(irq_first_high >= 0 && w_edge.size() > 0 && rng.chance(
+          60
+      ))) begin
+        if (longint'(tb_if.cycle) - start > 2000) fail("RB_DONE never seen set");
+        regs.write(reg_addr("IRQ_STATUS"), done_bit, 4'hF, resp, 0, rng.chance(50
+                   ) ? ORDER_TOGETHER : ORDER_AW_FIRST);
+        check(resp == RESP_OKAY, "W1C write of IRQ_STATUS refused");
+        w_edge.push_back(regs.last_w_edge);
+      end
+      cycles(lag + 2);
+      irq_watch = 0;
+      set_edge  = irq_first_high - lag;
+
+      // only a write after the set clears it
+      foreach (w_edge[k]) if (w_edge[k] == set_edge) met++;
+      if (w_edge[$] == set_edge) met_last++;
+      regs.read_named("IRQ_STATUS", value);
+      check(((value & done_bit) != 0) == (w_edge[$] <= set_edge), $sformatf(
+            "round %0d: RB_DONE %0d after the last W1C write at edge %0d, set at edge %0d",
+            round,
+            (value & done_bit) != 0,
+            w_edge[$],
+            set_edge
+            ));
+      regs.read_named("RB_STATUS", value);
+      state = int'(reg_field("RB_STATUS.STATE", value));
+      check(state == int'(RB_DONE), $sformatf("round %0d: readback in state %0d", round, state));
+      regs.check_readback();
+      regs.release_readback();
+      regs.write_named("IRQ_STATUS", done_bit);
+    end
+    $display("[%s] W1C write met the set of RB_DONE in %0d rounds, %0d of them as the last write",
+             test_name, met, met_last);
+    check(met > 0, "no W1C write met the set of RB_DONE");
+    regs.write_named("IRQ_ENABLE", 0);
+    traffic(30, 30);
+    cycles(200);
+  endtask
+
   // ==========================================================================
   // Dispatcher
   // ==========================================================================
@@ -2707,32 +3932,42 @@ module tb_update #(
     start_up();
 
     case (test_name)
-      "regmap":          test_regmap();
-      "saturate":        test_saturate();
-      "burst4":          test_burst4();
-      "read_v6_write":   test_read_v6_write();
-      "mixed_catchall":  test_mixed_catchall();
-      "random_gaps":     test_random_gaps();
-      "commit_shadow":   test_commit_shadow();
-      "read_twice":      test_read_twice();
-      "bank_switch":     test_bank_switch();
-      "errors":          test_errors();
-      "readback_fields": test_readback_fields();
-      "delete_action":   test_delete_action();
-      "read_mode_write": test_read_mode_write();
-      "read_supersede":  test_read_supersede();
-      "reset_mid":       test_reset_mid();
-      "irq":             test_irq();
-      "reset_ready":     test_reset_ready();
-      "default_action":  test_default_action();
-      "netlist":         test_netlist();
-      "override_race":   test_override_race();
-      "staging_race":    test_staging_race();
-      "mode_queued":     test_mode_queued();
-      "bubbles":         test_bubbles();
-      "action_rule":     test_action_rule();
-      "irq_clear_race":  test_irq_clear_race();
-      default:           fail($sformatf("unknown test %s", test_name));
+      "regmap":           test_regmap();
+      "saturate":         test_saturate();
+      "burst4":           test_burst4();
+      "read_v6_write":    test_read_v6_write();
+      "mixed_catchall":   test_mixed_catchall();
+      "random_gaps":      test_random_gaps();
+      "commit_shadow":    test_commit_shadow();
+      "read_twice":       test_read_twice();
+      "bank_switch":      test_bank_switch();
+      "errors":           test_errors();
+      "readback_fields":  test_readback_fields();
+      "delete_action":    test_delete_action();
+      "read_mode_write":  test_read_mode_write();
+      "read_supersede":   test_read_supersede();
+      "reset_mid":        test_reset_mid();
+      "irq":              test_irq();
+      "reset_ready":      test_reset_ready();
+      "default_action":   test_default_action();
+      "netlist":          test_netlist();
+      "override_race":    test_override_race();
+      "staging_race":     test_staging_race();
+      "mode_queued":      test_mode_queued();
+      "bubbles":          test_bubbles();
+      "action_rule":      test_action_rule();
+      "irq_clear_race":   test_irq_clear_race();
+      "regsweep":         test_regsweep();
+      "axi_pace":         test_axi_pace();
+      "reset_axi":        test_reset_axi();
+      "soak":             test_soak();
+      "read_other_row":   test_read_other_row();
+      "mode_same":        test_mode_same();
+      "queue_edge":       test_queue_edge();
+      "action_unwritten": test_action_unwritten();
+      "read_queued":      test_read_queued();
+      "irq_rb_race":      test_irq_rb_race();
+      default:            fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
   end

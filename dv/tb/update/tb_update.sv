@@ -2134,6 +2134,17 @@ module tb_update #(
     return r;
   endfunction
 
+  // Hits by key type and bank
+  bit     type_bank_watch;
+  longint type_bank_hits  [2][NUM_BANKS];
+
+  always @(posedge clk_i) begin
+    if (type_bank_watch && tb_if.res_valid_o === 1'b1 && tb_if.res_ready_i === 1'b1 &&
+        tb_if.res_hit_o === 1'b1) begin
+      type_bank_hits[tb_if.res_type_o][int'(tb_if.res_index_o)/int'(BankRules)]++;
+    end
+  end
+
   task automatic test_netlist();
     macl_upd_db_t        db;
     macl_rule_t          r;
@@ -2146,6 +2157,7 @@ module tb_update #(
     macl_mode_e          mode;
 
     start = longint'(tb_if.cycle);
+    type_bank_watch = 1;
     regs.read_named("CONFIG", value);
     check_eq("CONFIG.LOG2_RULES against the bench", reg_field("CONFIG.LOG2_RULES", value), $clog2(
              RulesPerModule));
@@ -2220,7 +2232,50 @@ module tb_update #(
       regs.wait_queue_empty();
       cycles(200);
     end
+
+    // The bank modes swap, so each key type meets each bank in each mode. A
+    // catch-all heads each bank, and the one in the IPv6 bank comes first
+    // in priority, so an IPv4 key that it caught would show.
+    usb.forbid_from.delete();
+    usb.action_from.delete();
+    traffic(70, 50);
+    focus_percent = 40;
+    focus.clear();
+    regs.set_bank_mode(0, MODE_IPV6, db);
+    check(db.resp == RESP_OKAY, "Set bank mode of bank 0 refused");
+    regs.set_bank_mode(1, MODE_IPV4, db);
+    check(db.resp == RESP_OKAY, "Set bank mode of bank 1 refused");
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int module_sel = 0; module_sel < MODULES_PER_BANK; module_sel++) begin
+        for (int row = 0; row < rows; row++) begin
+          index = index_of(bank, module_sel, row);
+          if (!env.rs.usable(index)) continue;
+          mode = env.rs.type_of(index);
+          if (index == index_of(bank, 0, 0)) r = env.rgen.match_all();
+          else r = fit_strides(env.rgen.gen_rule(mode), mode);
+          if (index != index_of(bank, 0, 0)) focus.add(r, mode);
+          regs.write_rule(index, r, db);
+          check(db.resp == RESP_OKAY, $sformatf("Write rule %0d refused", index));
+        end
+      end
+    end
+    regs.wait_queue_empty();
+    traffic(100, 50);
+    cycles(400);
     drain();
+    type_bank_watch = 0;
+    for (int ktype = 0; ktype < 2; ktype++) begin
+      for (int bank = 0; bank < NUM_BANKS; bank++) begin
+        $display("[%s] %s keys hit bank %0d %0d times", test_name, ktype ? "IPv6" : "IPv4", bank,
+                 type_bank_hits[ktype][bank]);
+        check(type_bank_hits[ktype][bank] >= 20, $sformatf(
+              "%s keys hit bank %0d only %0d times",
+              ktype ? "IPv6" : "IPv4",
+              bank,
+              type_bank_hits[ktype][bank]
+              ));
+      end
+    end
 
     $display("[%s] MEASURED front-door sequence of %0d cycles, %0d results, %0d hits", test_name,
              longint'(tb_if.cycle) - start, usb.checked, usb.hits);

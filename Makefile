@@ -52,6 +52,7 @@ all: lint test elab
 BENCHES   :=
 TESTS     :=
 BIND_SRCS :=
+OFFLINE_TESTS :=
 include $(sort $(wildcard dv/*.mk dv/*/*.mk dv/*/*/*.mk))
 
 define BENCH_RULES
@@ -65,13 +66,13 @@ endef
 $(foreach b,$(BENCHES),$(eval $(call BENCH_RULES,$(b))))
 
 # One target per test, run-<bench>.<test>.<seed>, which starts once its own
-# bench is built
+# bench is built. OFFLINE_TESTS run from their own targets outside make test.
 define TEST_RULE
 .PHONY: run-$(subst :,.,$(1))
 run-$(subst :,.,$(1)): bench-$(firstword $(subst :, ,$(1)))
 	@BUILD=$(BUILD) dv/scripts/run_tests.sh --run $(1)
 endef
-$(foreach t,$(TESTS),$(eval $(call TEST_RULE,$(t))))
+$(foreach t,$(sort $(TESTS) $(OFFLINE_TESTS)),$(eval $(call TEST_RULE,$(t))))
 
 # Run a subset with: make test TESTS_FILTER=<regex>
 TESTS_FILTER ?= .

@@ -66,5 +66,7 @@ netlist-reset: $(BUILD)/netlist/reset_x.vvp
 	  [ $$status -eq 0 ] && grep -q '^TEST PASSED' $(BUILD)/netlist/reset_x.log && \
 	  ! grep -q '^ERROR' $(BUILD)/netlist/reset_x.log
 
+OFFLINE_TESTS += gate:netlist:$(NETLIST_SEED)
+
 netlist-update:
 	@BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_tests.sh . gate:netlist:$(NETLIST_SEED)

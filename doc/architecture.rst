@@ -251,7 +251,7 @@ with ``SIZE=layout``. Table 5 gives its parameters.
    ==============  =======  =======  ================================================
 
 Every unit and both macro kinds are kept, with 64 fakeregfile_64x64 and one
-fakeram7_2048x39 macros and 64,527 standard cells after synthesis. The range
+fakeram7_2048x39 macros and 64,592 standard cells after synthesis. The range
 checker bank, control registers, match-vector reduction, update engine and
 result buffer do not scale with these parameters, and together they already
 exceed 40,000 cells, so no reduced build that keeps every unit is smaller.
@@ -267,3 +267,15 @@ clock tree of the layout build takes, and the integrating design is expected to
 balance its own tree to that delay. Before clock tree synthesis the same 400 ps
 is the ideal latency of the core clock, so the port budgets are the same at
 every stage.
+
+The macros have a hold time of 50 ps on every input, and most of their write
+inputs come straight from a register, so the macro clock pins must not lag
+the register clock. The flow builds a separate clock tree for the 129 macro
+clock pins. With its default clusters of four macros up to 333 um apart, the
+leaf wires made the macro clock about 500 ps later than the register clock at
+BC, and the 10,000 hold buffers then needed at the macro inputs could not be
+placed beside the tables. The layout build therefore clusters at most two
+macros within 60 um, which brings the macro clock to within about 90 ps of
+the register clock, and it allows the hold buffer cells HB1xp67 to HB4xp67,
+which the platform otherwise excludes with every fractional-drive cell. Hold
+repair after clock tree synthesis then needs about 6,000 cells.

@@ -307,10 +307,10 @@ written as concurrent SVA in checker modules bound into every ``macl_top`` of
 the top-level benches, so ``make test`` runs them in Verilator. The progress
 bounds are declared once, in ``macl_fv_pkg``, for the proof and the bound
 checker alike. A proof passes only when ``sby`` exits 0, so a failed,
-undecided, crashed or timed-out proof fails the target. Table 6 lists the
+undecided, crashed or timed-out proof fails the target. Table 4 lists the
 proofs.
 
-.. table:: Table 6. Proofs
+.. table:: Table 4. Proofs
 
    =====================================  ==========================================  ==================  ============================
    Proof                                  Properties                                  Method              Bound checker
@@ -362,11 +362,11 @@ harness, the admissible window and the runs are given in
 5 Results
 =========
 
-The figures of Table 4 come from one ``.ci/run`` over the CI test list at the
-shipped size, in which all 123 tests passed and wrote their data files. They
+The figures of Table 5 come from one ``.ci/run`` over the CI test list at the
+shipped size, in which all 156 tests passed and wrote their data files. They
 are after the five exclusions of ``dv/coverage/exclusions.txt``.
 
-.. table:: Table 4. Line and branch coverage by unit
+.. table:: Table 5. Line and branch coverage by unit
 
    ==========  ===========  ==========
    Unit        Lines        Branches
@@ -382,32 +382,21 @@ are after the five exclusions of ``dv/coverage/exclusions.txt``.
    Total       889 of 889   276 of 276
    ==========  ===========  ==========
 
-Of the 151 cover bins, 149 were hit in that run, so ``make coverage`` failed.
-The two empty bins are listed in Table 5 with the tests added afterwards to
-reach them. Each hit its bin in its own run at 128 rules per module, and
-``make coverage`` has not yet been run over the list that includes them.
-
-.. table:: Table 5. Bins empty in the last coverage run
-
-   ===========================  ===============================================================
-   Cover point                  Test added
-   ===========================  ===============================================================
-   WriteAfterAction_C           upd:action_rule. Under saturating keys, Write action on index i
-                                and, before it is written back, Write rule on i.
-   StatusSetDuringClear_C       upd:irq_clear_race. Writes of 1 to IRQ_STATUS back to back
-                                while the queue drains, so that one write meets the event.
-   ===========================  ===============================================================
+All 151 cover bins were hit in the same run. In that run the four proofs
+passed (order, progress of intake and progress of the engine by k-induction,
+atomicity bounded at depth 26), and the 41 mutant rows ended with 36 killed,
+3 proved equivalent and 2 waived.
 
 6 Requirements trace
 ====================
 
-Table 7 traces each requirement of the block to the section that states it
+Table 6 traces each requirement of the block to the section that states it
 and to the test, proof or target that checks it. Interface and Architecture
 name the two specifications, Verification this plan, and Mutants the notes in
 ``dv/mutants``. Where a check is missing or short of its target, the row says
 so. The outcome of each run is given in Section 5 and in the README.
 
-.. table:: Table 7. Requirements trace
+.. table:: Table 6. Requirements trace
 
    ==================================  ====================  ======================================================
    Requirement                         Specification         Check

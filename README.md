@@ -9,6 +9,11 @@ bit-vector method with explicit range checkers of "A Scalable and Modular
 Architecture for High-Performance Packet Classification" (Sections 3 and 4),
 in its parallel low-latency arrangement.
 
+This is release 1.0. Every feature of the interface specification is built
+and tested at the top level, and CI passes lint, elaboration, 156 tests,
+coverage, four proofs and 41 mutant rows. The misses against the release
+targets are listed under Known issues with their best figures.
+
 ## Block diagram
 
 ```
@@ -84,7 +89,7 @@ OpenROAD flow for ASAP7 outside CI, with `FLOW_HOME` pointing to the flow.
 | mutants  | Every row of `dv/mutants/mutants.tsv` applied to its own copy and run against its test or eqy proof |
 | synth    | OpenROAD flow synthesis at ASAP7, setup at WC and hold at BC before placement (`SIZE=full` by default) |
 | pnr      | Layout of the reduced build of `doc/architecture.rst` (Section 9) and the sign-off check `syn/check_pnr.py` |
-| netlist  | Gate-level tests of the layout build's netlist (see `syn/Makefile`) |
+| netlist  | Gate-level tests of the layout build's netlist (`dv/netlist/netlist.mk`, `NETLIST=` names the netlist) |
 
 ## Measured results
 
@@ -99,21 +104,23 @@ row says otherwise.
 | Throughput under that update load | at least 15 keys per 16 cycles | 15.015 keys per 16 cycles (6,569 keys in 7,000 cycles), at least 15 in every 16-cycle window | make test (upd:saturate, top:throughput) |
 | Latency of keys accepted after a result stall | exactly 16 cycles | 16 for every key accepted after each of four stalls of 135 to 190 cycles (282 keys each) | make test (top:stall) |
 | Doorbell to commit (W to B handshake, four doorbells back to back) | within 300 cycles | 2 to 6 cycles in IPv4 and IPv6 banks; the fourth write-back ends 972 to 974 cycles after its doorbell | make test (upd:burst4) |
-| Line coverage of `rtl/` | 90 % per unit | 100 % in every unit (889 of 889 lines) over the CI list at the shipped size, after the exclusions | make coverage |
+| Tests | every test passes | 156 of 156 at the shipped size, 0 known failures | make test |
+| Line coverage of `rtl/` | 90 % per unit | 100 % in every unit (889 of 889 lines) after the exclusions | make coverage |
 | Branch coverage of `rtl/` | 90 % per unit | 100 % in every unit (276 of 276 branches), same run | make coverage |
-| Cover bins of the test plan | every bin hit | 149 of 151 in that run; the two empty bins (WriteAfterAction_C, StatusSetDuringClear_C) are hit by upd:action_rule and upd:irq_clear_race, added after that run, in their own runs at 128 rules per module | make coverage |
+| Cover bins of the test plan | every bin hit | 151 of 151, same run | make coverage |
 | Order, latency and progress proofs, formal size | complete | order, progress of intake and progress of the engine proved by k-induction (k = 18) | make formal |
-| Update atomicity proof, formal size | depth 90 or induction | bounded, depth 26 | make formal |
-| Mutants | every row killed, equivalent or waived (at most two) | 41 rows: 36 killed, 3 proved equivalent by eqy (m26, m27, m36), 2 waived (m30, m38); see `dv/mutants/README.rst` for the runs | make mutants |
+| Update atomicity proof, formal size | depth 90 or induction | bounded, depth 26 (312 s) | make formal |
+| Mutants | every row killed, equivalent or waived (at most two) | 41 rows: 36 killed, 3 proved equivalent by eqy (m26, m27, m36), 2 waived (m30, m38), 600 s | make mutants |
 | Setup at WC, 533 MHz, before placement, shipped build | 0 ps or more | +678.9 ps, worst path from the engine queue head to key_ready_o | make synth |
 | Hold at BC before placement, shipped build | 0 ps or more | -25.4 ps on 2,996 endpoints with ideal clocks, left to hold repair after clock tree synthesis | make synth |
 | Standard cells and macros, shipped build | none | 219,439 cells (30,109 um2), 2,688 fakeregfile_64x64 and 2 fakeram7_2048x39 (635,981 um2) | make synth |
 | Setup at WC / hold at BC before placement, layout build | 0 ps or more | +661 ps / -31.6 ps (repaired by the flow after clock tree synthesis) | make synth SIZE=layout |
-| Layout build cells and macros | about 40,000 cells | 64,527 cells, 64 fakeregfile_64x64, 1 fakeram7_2048x39 | make synth SIZE=layout |
-| Layout: setup at WC after clock tree synthesis, first attempt | 0 ps or more | -80.9 ps at key_ready_o | the flow of make pnr, stopped before detailed routing |
+| Layout build cells and macros | about 40,000 cells | 64,592 cells, 64 fakeregfile_64x64, 1 fakeram7_2048x39 | make pnr (synthesis) |
+| Layout: clock tree synthesis, second attempt continued | no negative slack | no setup violation at WC; hold at BC met (+0.019 ps) after 6,047 hold buffers; every cell placed | make pnr (clock tree stage) |
+| Layout: routed nets, router DRC, setup at WC and hold at BC after routing | every net routed, no DRC violation, 0 ps or more | not reached: global routing was still clearing overflow (extra iteration 17 of 30 at the time of writing) | make pnr |
 | Gate-level reset from X, synthesized layout netlist | every control output known | passed, key_ready_o high 4 cycles after reset | make netlist (netlist-reset) |
-| Gate-level update test, synthesized layout netlist | passes | passed: 2,547 results checked against the model, latency 16 for every key, 524 checks of the rewritten rule's action | make netlist (netlist-update) |
-| CI wall time on 8 cores | about 30 minutes | not measured to the end: the one run here, on a shared machine, took 65 minutes to reach the formal proofs, most of it compiling the full-size update bench | .ci/run |
+| Gate-level update test, synthesized layout netlist | passes | passed: 3,601 results checked against the model with latency 16, each key type hitting each bank in each mode (456 to 1,266 hits), a rule rewritten with a new action and deleted (524 action checks) | make netlist (netlist-update) |
+| CI wall time | about ten minutes | 21.6 minutes (lint 39 s, elab 55 s, test 600 s, coverage 3 s, mutants 600 s, with the proofs beside them) on 8 cores shared with a layout run | .ci/run |
 
 The worst setup path of each stage of the shipped build at WC before
 placement, from the same `make synth` run, is given below. Cells counts the
@@ -144,20 +151,25 @@ Each line names a missing check or feature, a missed target or a weakness,
 and its reason. Tests listed in `dv/known_failures.txt` would run in CI and
 be reported as known failures; the list is empty.
 
-- `make pnr` has not passed. The first attempt, on the layout build of the
-  architecture specification (Section 9) at 40 % core utilization with the
-  port delays referred to the ideal clock, placed the design and finished
-  global routing with no overflow, but after clock tree synthesis setup at WC
-  failed by 80.9 ps at `key_ready_o` (update engine queue head through the
-  slot request) and hold at BC by up to 426 ps at input ports, with 635
-  endpoints still failing after 9,470 hold buffers. The register clock tree
-  arrives 620 to 640 ps after `clk_i`. The port delays now refer to a virtual
-  clock 400 ps after `clk_i` and the utilization is 30 %. A rerun of that
-  stage on the first attempt's placement with the new port reference met setup
-  and hold. The second attempt with these settings was started and stopped
-  before placement ended, so detailed routing, router DRC and sign-off timing
-  after routing have not been run on either attempt.
-- The layout build has 64,527 cells, past the aim of about 40,000. The range
+- `make pnr` has not passed, after two attempts. The first attempt (40 %
+  core utilization, port delays referred to the ideal clock) finished global
+  routing with no overflow, but after clock tree synthesis setup at WC failed
+  by 80.9 ps at `key_ready_o` and hold at BC by up to 426 ps at input ports.
+  The port delays now refer to a virtual clock 400 ps after `clk_i`. The
+  second attempt (30 %) was placed and then failed in clock tree synthesis:
+  the macro clock pins arrived about 500 ps after the register clock at BC,
+  and 113 of the 10,131 hold buffers this needed at the macro inputs could not
+  be placed (DPL-0036). The clock tree settings and hold buffer cells of
+  `syn/config.mk` (architecture specification, Section 9) were then added,
+  and the second attempt was continued from its placement: clock tree
+  synthesis met setup and hold with every cell placed, but global routing
+  needed more extra iterations than the time allowed, so detailed routing,
+  router DRC, sign-off timing after routing and the gate-level tests on a
+  routed netlist have not been run. The continued run kept the synthesis and
+  placement of the second attempt. No run from scratch with the new settings,
+  in which synthesis and placement may also use the hold buffer cells, has
+  been made.
+- The layout build has 64,592 cells, past the aim of about 40,000. The range
   bank, register block, reduction, update engine and result buffer do not
   scale with the build parameters and already exceed 40,000 cells together,
   so no smaller build keeps every unit. At three IPv4 strides the checker hits
@@ -165,31 +177,32 @@ be reported as known failures; the list is empty.
 - Hold at BC before placement fails on data pins: -25.4 ps at full size
   (2,996 endpoints) and -31.6 ps at the layout size, from the 40 ps clock
   uncertainty and the 50 ps hold time of the macros with ideal clocks. These
-  are left to the flow's hold repair after clock tree synthesis.
+  are left to the flow's hold repair after clock tree synthesis, which met
+  hold in the layout build.
 - The update atomicity proof is bounded at depth 26. The target is an
   inductive proof or a depth of 90, which covers one whole Write rule
   write-back under saturating keys and the lookup behind it. The cost per step
-  doubles from step 22, and neither smtbmc nor abc bmc3 reached further in a
-  CI run. The proof issues no Read rule or DEFAULT_ACTION write. Review
-  findings 4 and 10 are checked by the bound atomicity checker in simulation,
-  not by the proof.
-- The gate-level tests of `make netlist` (reset from X, and `upd:netlist`)
-  passed on the synthesized netlist of the layout build. They have not run on
-  a routed netlist, because no layout attempt reached detailed routing.
-- CI exceeds its half-hour aim. In the one `.ci/run` made here, on a shared
-  machine, lint, elab and 123 tests passed with no failure, coverage failed
-  as described below, and the three complete proofs passed after 65 minutes,
-  most of it spent compiling one C++ file of the full-size update bench. The
-  update bench now splits large functions as the lookup bench does. The
-  atomicity proof and the mutant rows had not finished when this was
-  written, and every top-level mutant row builds a 128-rule bench of its own.
-- m26 (an extra pass of the encoder's pad loop) is proved equivalent by its
-  eqy script in an earlier run. In the runs made here its proof was started
-  and stopped before it ended.
-- `make coverage` failed in the one CI run made here, on the two cover bins
-  that the tests upd:action_rule and upd:irq_clear_race were then added to
-  reach. Those tests hit their bins in their own runs at 128 rules per
-  module, but `make coverage` has not been run over the final test list.
+  doubles from step 22. smtbmc with yices and bitwuzla, abc bmc3 with its
+  default solver, Glucose and CaDiCaL, btormc, a build with two-cycle bubble
+  spacing and abc pdr were tried, and none passed depth 26. The proof issues
+  no Read rule or DEFAULT_ACTION write. Review findings 4 and 10 are checked
+  by the bound atomicity checker in simulation, not by the proof.
+- CI takes 21.6 minutes against its aim of about ten, on 8 cores shared with
+  a layout run. `make test` and `make mutants` take 600 s each. The 22
+  top-level mutant rows each build a 128-rule bench of their own, and the
+  model C++ is compiled at -O0, which shortens the builds but makes the
+  tests about six times slower than at -O2.
+- The atomicity checker bound into the simulation benches skips a result that
+  leaves before the B response of a write it races, which a held BREADY
+  allows. The update scoreboard checks those results against the visibility
+  window instead.
+- Two checks are missing: cover bins for keys accepted exactly at the edges
+  of the visibility window (w-2, w-1, w, b-1 and b), and a bound on how long
+  a doorbell can be refused for a full queue under a sustained update load,
+  for which the specification gives no figure.
+- `irq_o` is checked only to lie between the W and B handshakes of the write
+  that changes its status, because the specification places the status change
+  anywhere in that window.
 - The testbenches write the RAM arrays through the simulation backdoor, which
   slang reports as a second driver, so they are built with Verilator only.
 - Throughput under a saturating update load is 15.015 keys per 16 cycles

@@ -117,7 +117,7 @@ row says otherwise.
 | Setup at WC / hold at BC before placement, layout build | 0 ps or more | +661 ps / -31.6 ps (repaired by the flow after clock tree synthesis) | make synth SIZE=layout |
 | Layout build cells and macros | about 40,000 cells | 64,592 cells, 64 fakeregfile_64x64, 1 fakeram7_2048x39 | make pnr (synthesis) |
 | Layout: clock tree synthesis, second attempt continued | no negative slack | no setup violation at WC; hold at BC met (+0.019 ps) after 6,047 hold buffers; every cell placed | make pnr (clock tree stage) |
-| Layout: routed nets, router DRC, setup at WC and hold at BC after routing | every net routed, no DRC violation, 0 ps or more | not reached: global routing was still clearing overflow (extra iteration 17 of 30 at the time of writing) | make pnr |
+| Layout: routed nets, router DRC, setup at WC and hold at BC after routing | every net routed, no DRC violation, 0 ps or more | not reached: global routing was still clearing overflow (extra iteration 22 of 30 when this was written, about 100 minutes into the stage) | make pnr |
 | Gate-level reset from X, synthesized layout netlist | every control output known | passed, key_ready_o high 4 cycles after reset | make netlist (netlist-reset) |
 | Gate-level update test, synthesized layout netlist | passes | passed: 3,601 results checked against the model with latency 16, each key type hitting each bank in each mode (456 to 1,266 hits), a rule rewritten with a new action and deleted (524 action checks) | make netlist (netlist-update) |
 | CI wall time | about ten minutes | 21.6 minutes (lint 39 s, elab 55 s, test 600 s, coverage 3 s, mutants 600 s, with the proofs beside them) on 8 cores shared with a layout run | .ci/run |

@@ -99,6 +99,16 @@ package macl_upd_pkg;
     return value;
   endfunction
 
+  // Register value after a write with byte strobes
+  function automatic bit [31:0] strobe_merge(bit [31:0] old_value, bit [31:0] data,
+                                             bit [3:0] strb);
+    bit [31:0] value;
+
+    value = old_value;
+    for (int i = 0; i < 4; i++) if (strb[i]) value[8*i+:8] = data[8*i+:8];
+    return value;
+  endfunction
+
   // Staging word k of the model lives at the register named here
   function automatic bit [11:0] staging_addr(int word, bit readback = 0);
     string prefix;
@@ -998,21 +1008,13 @@ package macl_upd_pkg;
     // ------------------------------------------------------------------------
     // Register effects at the B handshake
     // ------------------------------------------------------------------------
-    function bit [31:0] merge(bit [31:0] old_value, bit [31:0] data, bit [3:0] strb);
-      bit [31:0] v;
-
-      v = old_value;
-      for (int i = 0; i < 4; i++) if (strb[i]) v[8*i+:8] = data[8*i+:8];
-      return v;
-    endfunction
-
     function void apply_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb, longint now);
       chandle now_state;
 
       now_state = tl.last();
       for (int k = 0; k < STAGING_WORDS; k++) begin
         if (addr == off_staging[k]) begin
-          tl.set_staging(k, merge(macl_model_get_staging(now_state, k), data, strb));
+          tl.set_staging(k, strobe_merge(macl_model_get_staging(now_state, k), data, strb));
           return;
         end
       end
@@ -1020,7 +1022,7 @@ package macl_upd_pkg;
         if (addr >= off_shadow[d] && addr < off_shadow[d] + 12'(4 * NUM_CHECKERS)) begin
           int number = int'(addr - off_shadow[d]) / 4;
 
-          tl.set_shadow(d, number, merge(macl_model_shadow_bounds(now_state, d, number), data, strb
+          tl.set_shadow(d, number, strobe_merge(macl_model_shadow_bounds(now_state, d, number), data, strb
                         ));
           return;
         end
@@ -1028,7 +1030,7 @@ package macl_upd_pkg;
       if (addr == off_default) begin
         default_w.push_back(w_edge);
         default_b.push_back(now);
-        default_value.push_back(merge(default_now(), data, strb));
+        default_value.push_back(strobe_merge(default_now(), data, strb));
       end
     endfunction
 

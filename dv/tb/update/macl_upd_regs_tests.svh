@@ -220,15 +220,6 @@
     end
   endtask
 
-  function automatic bit [31:0] merge_strobes(bit [31:0] old_value, bit [31:0] data,
-                                              bit [3:0] strb);
-    bit [31:0] value;
-
-    value = old_value;
-    for (int i = 0; i < 4; i++) if (strb[i]) value[8*i+:8] = data[8*i+:8];
-    return value;
-  endfunction
-
   // Staging words whose every bit is a field
   function automatic int full_staging_word();
     int word;
@@ -1151,14 +1142,14 @@
           "first write to %h answered %0d, expected %0d", addr1, wr1.resp, expect1));
     case (kind)
       0: begin
-        value = merge_strobes(merge_strobes(old1, data1, strb1), data2, strb2);
+        value = strobe_merge(strobe_merge(old1, data1, strb1), data2, strb2);
         check(wr2.resp == RESP_OKAY, "second write answered SLVERR");
         regs.read_reg(addr2, old2);
         check_eq($sformatf("staging word %0d after two writes", word2), old2, value);
         sync_staging(word2, value);
       end
       1: begin
-        value = merge_strobes(old2, data2, strb2);
+        value = strobe_merge(old2, data2, strb2);
         check(wr2.resp == RESP_OKAY, "second write answered SLVERR");
         regs.read_reg(addr2, old2);
         check_eq($sformatf("staging word %0d after a refused write", word2), old2, value);
@@ -1405,7 +1396,7 @@
     for (int i = 0; i < 20; i++) begin
       data      = (rng.next32() & ~cmd_error) | ((enable & cmd_error) ^ cmd_error);
       strb      = 4'(rng.next32()) | 4'h1;
-      new_value = merge_strobes(enable, data, strb) & reg_const("IRQ_ALL");
+      new_value = strobe_merge(enable, data, strb) & reg_const("IRQ_ALL");
       new_level = (new_value & cmd_error) != 0;
       fork
         raw_write(reg_addr("IRQ_ENABLE"), data, strb, rng.below(3), rng.below(3), rng.below(8), wr);
@@ -1532,7 +1523,7 @@
       regs.read_reg(addr, old_value);
       data = rng.next32();
       strb = 4'(rng.next32()) | 4'h1;
-      new_value = merge_strobes(old_value, data, strb) & mask;
+      new_value = strobe_merge(old_value, data, strb) & mask;
       fork
         raw_write(addr, data, strb, rng.below(3), rng.below(3), rng.below(12), wr);
         raw_read(addr, rng.below(10), rng.below(3), rd);

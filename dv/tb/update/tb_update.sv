@@ -2820,13 +2820,6 @@ module tb_update #(
     return AccessNone;
   endfunction
 
-  function automatic bit [31:0] strobe_mask(bit [3:0] strb);
-    bit [31:0] mask;
-
-    for (int i = 0; i < 4; i++) mask[8*i+:8] = {8{strb[i]}};
-    return mask;
-  endfunction
-
   // Keeps the register layer's caches in step with a write made by hand
   task automatic note_write(bit [11:0] addr, bit [31:0] value);
     for (int k = 0; k < STAGING_WORDS; k++) begin
@@ -3179,8 +3172,8 @@ module tb_update #(
       data = rng.next32();
       strb = 4'(rng.next32());
       if (addr == reg_addr("CTRL")) data[0] = 1'b1;
-      if (access == AccessW1c) new_value = old_value & ~(data & strobe_mask(strb));
-      else new_value = ((old_value & ~strobe_mask(strb)) | (data & strobe_mask(strb))) & used;
+      if (access == AccessW1c) new_value = old_value & ~strobe_merge('0, data, strb);
+      else new_value = strobe_merge(old_value, data, strb) & used;
       fork
         begin
           regs.lock_write();

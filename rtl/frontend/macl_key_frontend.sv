@@ -26,7 +26,9 @@ module macl_key_frontend
 
     // Intake control
     input  logic                       intake_en_i,
-    input  logic                       res_pop_i,
+    input  logic                       init_done_i,
+    input  logic                       res_valid_i,
+    input  logic                       res_ready_i,
     input  logic                       slot_req_i,
     output logic                       forced_bubble_o,
     input  macl_mode_e [NUM_BANKS-1:0] bank_mode_i,
@@ -45,7 +47,11 @@ module macl_key_frontend
     // Lookup and table reads at K3
     output macl_ctx_t                                 ctx_k3_o,
     output macl_word_t [NUM_BANKS-1:0][NumTables-1:0] tbl_addr_k3_o,
-    output logic       [NUM_BANKS-1:0][NumTables-1:0] tbl_ren_k3_o
+    output logic       [NUM_BANKS-1:0][NumTables-1:0] tbl_ren_k3_o,
+
+    // Lookup context at R1 and P4
+    output macl_ctx_t ctx_r1_o,
+    output macl_ctx_t ctx_p4_o
 );
 
   `MACL_ASSERT_STATIC(StrideCounts_A,
@@ -69,22 +75,24 @@ module macl_key_frontend
   logic                intake_open;
   logic                forced_bubble;
   logic                accept;
+  logic                res_pop;
 
-  // Ready is built from registers and intake_en_i only, never from the
-  // valid or result handshakes.
-  assign intake_open     = intake_en_i && (credits_q != '0);
+  // Ready is built from registers and the intake enables only, never from
+  // the valid or result handshakes.
+  assign intake_open     = intake_en_i && init_done_i && (credits_q != '0);
   assign forced_bubble   = intake_open && slot_req_i && (spacing_q == '0);
   assign key_ready_o     = intake_open && !forced_bubble;
   assign forced_bubble_o = forced_bubble;
   assign accept          = key_valid_i && key_ready_o;
+  assign res_pop         = res_valid_i && res_ready_i;
 
   // Credits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credits_q <= CreditW'(Credits);
-    end else if (accept && !res_pop_i) begin
+    end else if (accept && !res_pop) begin
       credits_q <= credits_q - 1'b1;
-    end else if (res_pop_i && !accept) begin
+    end else if (res_pop && !accept) begin
       credits_q <= credits_q + 1'b1;
     end
   end
@@ -304,6 +312,33 @@ module macl_key_frontend
   assign tbl_ren_k3_o = ren_q;
 
   // ==========================================================================
+  // Context delay to R1 and P4
+  // ==========================================================================
+  macl_ctx_t ctx_r1;
+
+  macl_delay #(
+    .Width ($bits(macl_ctx_t)),
+    .Depth (STAGE_R1 - STAGE_K3)
+  ) u_ctx_delay_r1 (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .d_i    (ctx_q),
+    .q_o    (ctx_r1)
+  );
+
+  macl_delay #(
+    .Width ($bits(macl_ctx_t)),
+    .Depth (STAGE_P4 - STAGE_R1)
+  ) u_ctx_delay_p4 (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .d_i    (ctx_r1),
+    .q_o    (ctx_p4_o)
+  );
+
+  assign ctx_r1_o = ctx_r1;
+
+  // ==========================================================================
   // Assertions
   // ==========================================================================
 `ifdef MACL_ASSERTIONS_ON
@@ -317,7 +352,7 @@ module macl_key_frontend
   `MACL_ASSERT_KNOWN(ContextValidKnown_A, ctx_q.valid)
   `MACL_ASSERT(BubbleSpacing_A, forced_bubble |=> !forced_bubble [* BubbleSpacing - 1])
   `MACL_ASSERT(CreditsInRange_A, credits_q <= CreditW'(Credits))
-  `MACL_ASSERT(PopWithKeyOutstanding_A, res_pop_i |-> credits_q != CreditW'(Credits))
+  `MACL_ASSERT(PopWithKeyOutstanding_A, res_pop |-> credits_q != CreditW'(Credits))
   `MACL_ASSERT(InFlightHoldCredits_A, in_flight <= CreditW'(Credits) - credits_q)
   `MACL_ASSERT(SearchNeedsLookup_A, (ctx_q.search != '0) |-> ctx_q.valid)
 
@@ -326,6 +361,6 @@ module macl_key_frontend
   end
 
   `MACL_COVER(ForcedBubble_C, forced_bubble && key_valid_i)
-  `MACL_COVER(CreditsExhausted_C, intake_en_i && credits_q == '0)
+  `MACL_COVER(CreditsExhausted_C, intake_en_i && init_done_i && credits_q == '0)
 
 endmodule

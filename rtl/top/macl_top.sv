@@ -80,7 +80,6 @@ module macl_top
   // Internal nets
   // --------------------------------------------------------------------------
   // front end and checkers
-  logic                               intake_en;
   logic                               csr_intake_en;
   logic                               forced_bubble;
   logic [PORT_W-1:0]                  sport_k1;
@@ -136,7 +135,10 @@ module macl_top
   // result
   macl_result_t                       result;
 
-  assign intake_en = csr_intake_en && init_done;
+  // The top reads only the valid bit at K3 and the bank fields at R1
+  logic                               unused_ctx;
+
+  assign unused_ctx = ^{ctx_k3, ctx_r1};
 
   // --------------------------------------------------------------------------
   // Key front end
@@ -154,8 +156,10 @@ module macl_top
     .key_type_i      (macl_mode_e'(key_type_i)),
     .key_inner_i     (key_inner_i),
     .key_tag_i       (key_tag_i),
-    .intake_en_i     (intake_en),
-    .res_pop_i       (res_valid_o && res_ready_i),
+    .intake_en_i     (csr_intake_en),
+    .init_done_i     (init_done),
+    .res_valid_i     (res_valid_o),
+    .res_ready_i     (res_ready_i),
     .slot_req_i      (slot_req),
     .forced_bubble_o (forced_bubble),
     .bank_mode_i     (bank_mode),
@@ -168,7 +172,9 @@ module macl_top
     .k2_strides_o    (k2_strides),
     .ctx_k3_o        (ctx_k3),
     .tbl_addr_k3_o   (tbl_addr_k3),
-    .tbl_ren_k3_o    (tbl_ren_k3)
+    .tbl_ren_k3_o    (tbl_ren_k3),
+    .ctx_r1_o        (ctx_r1),
+    .ctx_p4_o        (ctx_p4)
   );
 
   // --------------------------------------------------------------------------
@@ -185,29 +191,6 @@ module macl_top
     .dst_hit_o   (dst_hit_k1),
     .shadow_o    (bounds_shadow),
     .active_o    (bounds_active)
-  );
-
-  // --------------------------------------------------------------------------
-  // Lookup context delay
-  // --------------------------------------------------------------------------
-  macl_delay #(
-    .Width ($bits(macl_ctx_t)),
-    .Depth (STAGE_R1 - STAGE_K3)
-  ) u_ctx_delay_r1 (
-    .clk_i  (clk_i),
-    .rst_ni (rst_n),
-    .d_i    (ctx_k3),
-    .q_o    (ctx_r1)
-  );
-
-  macl_delay #(
-    .Width ($bits(macl_ctx_t)),
-    .Depth (STAGE_P4 - STAGE_R1)
-  ) u_ctx_delay_p4 (
-    .clk_i  (clk_i),
-    .rst_ni (rst_n),
-    .d_i    (ctx_r1),
-    .q_o    (ctx_p4)
   );
 
   // --------------------------------------------------------------------------

@@ -21,10 +21,16 @@ WORK       ?= $(BUILD_DIR)/syn/$(SIZE)
 PNR_WORK   ?= $(BUILD_DIR)/pnr
 FLOW_PATH  := asap7/macl/base
 
-FLOW       := $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CONFIG) FLOW_HOME=$(FLOW_HOME) \
+# make pnr lays out each unit alone, PNR_JOBS at a time
+UNITS      ?= macl_key_frontend macl_range_bank macl_stride_bank macl_match_reduce \
+              macl_resolver macl_update_engine macl_csr
+PNR_JOBS   ?= 3
+
+# The flow is not safe to run with -j or -k, so it gets no make flags of ours
+FLOW       := MAKEFLAGS= $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CONFIG) FLOW_HOME=$(FLOW_HOME) \
               NUM_CORES=$(NUM_CORES)
 ORFS       := $(FLOW) WORK_HOME=$(WORK) SIZE=$(SIZE)
-PNR        := $(FLOW) WORK_HOME=$(PNR_WORK) SIZE=layout
+UNIT_FLOW   = $(FLOW) WORK_HOME=$(PNR_WORK)/$(1) SIZE=layout DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1)
 
 # Yosys abc stalls when TMPDIR is long
 export TMPDIR := /tmp
@@ -32,7 +38,7 @@ export TMPDIR := /tmp
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-.PHONY: synth timing pnr pnr-check check-flow clean
+.PHONY: synth timing pnr pnr-units pnr-check check-flow clean
 
 synth: check-flow
 	$(ORFS) synth
@@ -41,16 +47,21 @@ synth: check-flow
 timing: check-flow
 	$(ORFS) run RUN_SCRIPT=$(abspath sta.tcl) RUN_LOG_NAME_STEM=1_3_sta
 
-# Whole flow at the layout size, then sign-off timing and the report check
+# Whole flow of every unit at the layout size, then sign-off timing. The
+# check reads every unit, so a unit that failed in the flow fails it too.
 pnr: check-flow
-	$(PNR)
-	$(MAKE) pnr-check
+	-$(MAKE) -k -j$(PNR_JOBS) pnr-units
+	$(PYTHON) check_pnr.py $(PNR_WORK) $(UNITS)
+
+pnr-units: $(addprefix pnr-,$(UNITS))
 
 # A report left by an earlier run must not stand in for this one
-pnr-check: check-flow
-	rm -f $(PNR_WORK)/reports/$(FLOW_PATH)/6_signoff.rpt
-	$(PNR) run RUN_SCRIPT=$(abspath signoff.tcl) RUN_LOG_NAME_STEM=6_signoff
-	$(PYTHON) check_pnr.py $(PNR_WORK)/reports/$(FLOW_PATH) $(PNR_WORK)/logs/$(FLOW_PATH)
+pnr-%: check-flow
+	mkdir -p $(PNR_WORK)
+	rm -f $(PNR_WORK)/$*/reports/asap7/$*/base/6_signoff.rpt
+	$(call UNIT_FLOW,$*) > $(PNR_WORK)/$*.log 2>&1 || (tail -20 $(PNR_WORK)/$*.log; exit 1)
+	$(call UNIT_FLOW,$*) run RUN_SCRIPT=$(abspath signoff.tcl) RUN_LOG_NAME_STEM=6_signoff \
+	  >> $(PNR_WORK)/$*.log 2>&1
 
 check-flow:
 	@test -f $(FLOW_HOME)/Makefile || \

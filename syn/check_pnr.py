@@ -112,10 +112,10 @@ def check_drc(text, metrics_text):
         fail(f"router reports {drc_errors} DRC errors")
 
 
-def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: check_pnr.py REPORTS_DIR LOGS_DIR")
-    reports, logs = Path(sys.argv[1]), Path(sys.argv[2])
+def check_unit(work, unit):
+    reports = work / unit / "reports" / "asap7" / unit / "base"
+    logs = work / unit / "logs" / "asap7" / unit / "base"
+    before = len(errors)
 
     signoff = read(reports / "6_signoff.rpt")
     if signoff is not None:
@@ -125,6 +125,17 @@ def main():
     metrics = read(logs / "5_2_route.json")
     if drc is not None and metrics is not None:
         check_drc(drc, metrics)
+
+    errors[before:] = [f"{unit}: {message}" for message in errors[before:]]
+    print(f"{unit}: " + ("failed" if len(errors) > before else "passed"))
+
+
+def main():
+    if len(sys.argv) < 3:
+        sys.exit("usage: check_pnr.py WORK_DIR UNIT...")
+    work = Path(sys.argv[1])
+    for unit in sys.argv[2:]:
+        check_unit(work, unit)
 
     for message in errors:
         print(f"FAIL {message}")

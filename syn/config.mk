@@ -6,8 +6,8 @@
 # ----------------------------------------------------------------------------
 # Design
 # ----------------------------------------------------------------------------
-# A unit is built alone by setting DESIGN_NAME and DESIGN_NICKNAME on the
-# make command line.
+# make pnr builds each unit alone by setting DESIGN_NAME and
+# DESIGN_NICKNAME on the make command line.
 export PLATFORM            = asap7
 export DESIGN_NAME        ?= macl_top
 export DESIGN_NICKNAME    ?= macl
@@ -22,9 +22,21 @@ rtl_files = $(foreach entry,$(shell sed -e 's|^-f *|@|' -e '/^+/d' -e '/^\/\//d'
 # SIZE=layout is the reduced build that make pnr places and routes. The
 # smallest stride counts the design accepts keep every unit, and 256 rules per
 # module keep each table above 4,096 bits, so the tables still map to macros.
+# Each unit takes the layout values of the parameters it has.
 SIZE                      ?= full
+LAYOUT_PARAMS_macl_top            = RulesPerModule 256 V4Strides 3 V6Strides 6
+LAYOUT_PARAMS_macl_key_frontend   = V4Strides 3 V6Strides 6
+LAYOUT_PARAMS_macl_range_bank     =
+LAYOUT_PARAMS_macl_stride_bank    = RulesPerModule 256 V4Strides 3 V6Strides 6
+LAYOUT_PARAMS_macl_match_reduce   = RulesPerModule 256 V4Strides 3 V6Strides 6
+LAYOUT_PARAMS_macl_resolver       = RulesPerModule 256
+LAYOUT_PARAMS_macl_update_engine  = RulesPerModule 256 V4Strides 3 V6Strides 6
+LAYOUT_PARAMS_macl_csr            = RulesPerModule 256 V4Strides 3 V6Strides 6
 ifeq ($(SIZE),layout)
-export VERILOG_TOP_PARAMS  = RulesPerModule 256 V4Strides 3 V6Strides 6
+ifeq ($(origin LAYOUT_PARAMS_$(DESIGN_NAME)),undefined)
+$(error no layout parameters for $(DESIGN_NAME))
+endif
+export VERILOG_TOP_PARAMS  = $(LAYOUT_PARAMS_$(DESIGN_NAME))
 else ifneq ($(SIZE),full)
 $(error SIZE must be full or layout)
 endif
@@ -62,9 +74,12 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Floorplan
 # ----------------------------------------------------------------------------
-# Global routing of the layout build at 40 % needed many extra iterations to
-# clear overflow, so that build gets a larger core.
-ifeq ($(SIZE),layout)
+# Global routing of the whole layout build at 40 % needed many extra
+# iterations to clear overflow, so it and the two units that carry the
+# table read buses get a larger core.
+ifeq ($(SIZE)-$(DESIGN_NAME),layout-macl_top)
+export CORE_UTILIZATION    = 30
+else ifneq ($(filter macl_stride_bank macl_match_reduce,$(DESIGN_NAME)),)
 export CORE_UTILIZATION    = 30
 else
 export CORE_UTILIZATION    = 40
@@ -76,6 +91,9 @@ export GDS_ALLOW_EMPTY     = fake.*
 # ----------------------------------------------------------------------------
 # Clock tree
 # ----------------------------------------------------------------------------
+# Port budgets follow the register clock once the tree is built
+export PRE_CTS_TCL         = $(PROJECT_ROOT)/syn/cts_io.tcl
+
 # Macro clock pins get leaf buffers of their own, two macros at most within
 # 60 um. The default clusters of four macros up to 333 um apart put the macro
 # clock pins about 500 ps behind the registers at BC, and the hold buffers

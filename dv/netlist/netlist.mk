@@ -18,7 +18,7 @@ MACRO_MODELS   := rtl/models/fakeregfile_64x64.sv rtl/models/fakeram7_2048x39.sv
 GATE_TOP       := $(BUILD)/netlist/macl_top.v
 
 # Layout size as synthesized, from name and value pairs
-LAYOUT_PARAMS  := $(shell sed -n 's/^export VERILOG_TOP_PARAMS *= *//p' syn/config.mk)
+LAYOUT_PARAMS  := $(shell sed -n 's/^LAYOUT_PARAMS_macl_top *= *//p' syn/config.mk)
 LAYOUT_G       := $(shell echo $(LAYOUT_PARAMS) | \
                     awk '{for (i = 1; i < NF; i += 2) printf "-G%s=%s ", $$i, $$(i + 1)}')
 LAYOUT_DECL    := $(shell echo $(LAYOUT_PARAMS) | \

@@ -1,14 +1,16 @@
 # ============================================================================
 # cts_io.tcl
-# Virtual clock latency from the built clock tree
+# Port delays moved to the built register clock
 # ============================================================================
 
-# Port budgets count from the register clock. Once the tree is built, the
-# virtual clock takes the midpoint of the shortest and longest register clock
-# latency of each corner, setup at WC and hold at BC, before the flow repairs
-# timing. The flow has no step between the tree and that repair, so the
-# repair procedure is wrapped.
-proc macl_register_latency {scene} {
+# Port budgets count from the register clock. Once the tree is built, every
+# port delay is moved from the ideal virtual clock to the clock at the
+# register whose WC latency is nearest the midpoint of the shortest and
+# longest, so each corner uses its own latency. The flow has no step between
+# the tree and its timing repair, so the repair procedure is wrapped.
+source [file join [file dirname $::env(SDC_FILE)] port_budgets.tcl]
+
+proc macl_latency_midpoint {scene} {
   sta::redirect_string_begin
   report_clock_latency -clocks core_clock -scenes $scene
   set text [sta::redirect_string_end]
@@ -20,17 +22,45 @@ proc macl_register_latency {scene} {
   error "no register clock latency for $scene in:\n$text"
 }
 
-proc macl_set_io_latency {} {
-  foreach {scene limit} {WC max BC min} {
-    set latency [macl_register_latency $scene]
-    puts [format "io_clock source latency -%s %.1f ps (%s)" $limit $latency $scene]
-    set_clock_latency -source -$limit $latency [get_clocks io_clock]
+proc macl_reference_pin {} {
+  set target [macl_latency_midpoint WC]
+  sta::redirect_string_begin
+  report_worst_slack -max
+  sta::redirect_string_end
+
+  set best ""
+  set best_latency 0.0
+  foreach pin [all_registers -clock_pins] {
+    foreach vertex [$pin vertices] {
+      set path [sta::vertex_worst_arrival_path_rf $vertex rise max]
+      if {$path eq "NULL"} {
+        continue
+      }
+      set latency [sta::format_time [$path arrival] 3]
+      if {$best eq "" || abs($latency - $target) < abs($best_latency - $target)} {
+        set best $pin
+        set best_latency $latency
+      }
+    }
   }
+  if {$best eq ""} {
+    error "no register clock pin with a clock arrival"
+  }
+  puts [format "port delays refer to %s, WC latency %.1f ps, midpoint %.1f ps" \
+    [get_full_name $best] $best_latency $target]
+  return $best
+}
+
+proc macl_move_port_delays {} {
+  set pin [macl_reference_pin]
+  unset_input_delay -clock io_clock [delete_from_list [all_inputs] [get_ports clk_i]]
+  unset_output_delay -clock io_clock [all_outputs]
+  macl_port_delays -clock core_clock -reference_pin $pin
 }
 
 rename repair_timing_helper macl_flow_repair_timing_helper
 
 proc repair_timing_helper {args} {
-  macl_set_io_latency
+  macl_move_port_delays
   macl_flow_repair_timing_helper {*}$args
 }

@@ -31,7 +31,7 @@ Table 1 lists the units and their modules.
    Unit                         Module                  Function
    ===========================  ======================  ==========================================
    Key front end                macl_key_frontend       Intake, credits, forced bubbles, stride
-                                                        vectors, table addresses
+                                                        vectors, table addresses, context delay
    Range checker bank           macl_range_bank         2 x 16 checkers, shadow and active bounds
    Stride table array           macl_stride_bank        84 tables of 17 x R bits per bank
    Match-vector reduction       macl_match_reduce       Group AND, module vectors, overrides,
@@ -103,18 +103,18 @@ port names are those of ``macl_top``.
    k2_strides                                          (IPv4 in the low bits, upper bits 0)
    slot_req                engine -> front   -         Engine needs slots; front end forces bubbles
    bank_mode               engine -> front   -         Mode of each bank after all commits
-   ctx_k3                  front -> top      K3        Lookup context; delayed in the top to R1 and P4
+   ctx_k3                  front -> top      K3        Lookup context, read by the top's assertions
    tbl_addr_k3, tbl_ren    front -> table    K3        Read word (0 to 15) and enable of every table
    tbl_wr_k3               engine -> table   K3        Table write of a slot, one per bank
    probe_k3                engine -> table   K3        Probe of a slot: probed table reads ``word``,
                                                        every other table of the bank reads word 16
    tbl_rdata_t1            table -> reduce   T1        Read data of every table
-   ctx_r1.search/mode      top -> reduce     R1        Bank searched by this lookup, bank mode
+   ctx_r1.search/mode      front -> reduce   R1        Bank searched by this lookup, bank mode
    ovr_mask_r1, flush_r1   engine -> reduce  R1        Rows to mask, bank flush
    probe_r1                engine -> reduce  R1        Probe of the slot at R1 (bank, mode, module, row)
    tap_valid/bit_r2        reduce -> engine  R2        Probed bit, before masks and flush
    mod_hit/row_p4          reduce -> resolv  P4        Lowest hit of each module
-   ctx_p4                  top -> resolv     P4        Lookup context
+   ctx_p4                  front -> resolv   P4        Lookup context
    ovr_cand_p4             engine -> resolv  P4        Best override candidate index
    act_op_g                engine -> resolv  G         Action write or read of a slot
    ovr_act_a1              engine -> resolv  A1        Override actions, at most one per index
@@ -231,15 +231,23 @@ Liberty pin lists: writes overwrite under a bit mask, a read of the word
 being written returns X, and reads are registered. The result buffer, queue,
 bounds and readback registers are flip-flops.
 
-9 Layout build
-==============
+9 Layout
+========
 
 The shipped build has 219,439 standard cells and 2,690 macros after
-synthesis, beyond what the flow can place and route here. ``make pnr`` lays
-out a reduced build from the same configuration and constraints, selected
-with ``SIZE=layout``. Table 5 gives its parameters.
+synthesis, beyond what the flow can place and route here. ``make pnr``
+therefore lays out each unit alone at a reduced size, from the one
+``syn/config.mk`` and the one ``syn/constraint.sdc``, with ``DESIGN_NAME``
+selecting the unit. ``make synth`` still synthesizes and times the whole top
+at full size, which covers the paths between units before placement.
 
-.. table:: Table 5. Layout build parameters
+9.1 Layout size
+---------------
+
+Table 5 gives the parameters of the layout size. Each unit takes the values
+of the parameters it has.
+
+.. table:: Table 5. Layout size parameters
 
    ==============  =======  =======  ================================================
    Parameter       Shipped  Layout   Reason
@@ -250,32 +258,117 @@ with ``SIZE=layout``. Table 5 gives its parameters.
    V6Strides       82       6        Twice V4Strides, as the design requires
    ==============  =======  =======  ================================================
 
-Every unit and both macro kinds are kept, with 64 fakeregfile_64x64 and one
-fakeram7_2048x39 macros and 64,592 standard cells after synthesis. The range
-checker bank, control registers, match-vector reduction, update engine and
-result buffer do not scale with these parameters, and together they already
-exceed 40,000 cells, so no reduced build that keeps every unit is smaller.
+Table 6 lists the unit runs. One stride bank and one match-vector reduction
+are laid out, because both banks are built from the same modules. The top
+level itself keeps only the reset synchronizer (two flip-flops), whose output
+is a port of every unit run.
 
-At three IPv4 strides the checker hit bits are not part of the searched key.
-The hit outputs of ``macl_range_bank`` then have no load. Its bound registers
-and compare logic are kept in its own hierarchy, so they are laid out with the
-rest, but the K1 to K2 compare path is not timed in this build.
+.. table:: Table 6. Unit runs of make pnr
 
-Port delays are budgets at the registers. They refer to a virtual clock that
-arrives 400 ps after ``clk_i``, within the 400 to 650 ps that the register
-clock tree of the layout build takes, and the integrating design is expected to
-balance its own tree to that delay. Before clock tree synthesis the same 400 ps
-is the ideal latency of the core clock, so the port budgets are the same at
-every stage.
+   ==================  =========================================  ===================
+   Unit                Contents                                   Macros
+   ==================  =========================================  ===================
+   macl_key_frontend   Intake, credits, strides, context delays   none
+   macl_range_bank     2 x 16 checkers, shadow and active bounds  none
+   macl_stride_bank    One bank of 8 tables                       32 fakeregfile_64x64
+   macl_match_reduce   One bank's AND, masks, two encoders        none
+   macl_resolver       Lowest hit, action memory, result buffer   1 fakeram7_2048x39
+   macl_update_engine  Commit, override, write-back, readback     none
+   macl_csr            AXI4-Lite registers, doorbell, interrupt   none
+   ==================  =========================================  ===================
+
+A unit passes when every net is routed, the router reports no DRC violation,
+and neither setup at WC nor hold at BC has negative slack at 533 MHz.
+``syn/check_pnr.py`` reads the reports of every unit and fails on a missing
+unit, report or section and on an unparsed line.
+
+9.2 Port budgets
+----------------
+
+Every unit is timed with the same 533 MHz clock (1,876 ps) and 40 ps of
+uncertainty. A port budget is the time after the launching clock edge by
+which a net is valid at the unit boundary. An input port takes the budget of
+its net as its maximum input delay, and an output port takes the period
+minus that budget as its maximum output delay, so the driving and the
+receiving unit of a net share exactly one period. A net that passes through a
+unit without a register gets the difference of its input and output budgets
+as its through budget. Table 7 gives the budgets. A net not listed there is
+driven from a register, or from a few gates after one, and has the default.
+
+.. table:: Table 7. Port budgets (fraction of the period, ps)
+
+   ===========================  ===================  ============  ===============
+   Net                          From -> to           Budget        Receiver keeps
+   ===========================  ===================  ============  ===============
+   Default (register outputs)   any                  0.25 (469)    1,407 ps
+   sport_k1, dport_k1           front -> range       0.20 (375)    1,501 ps
+   src_hit_k1, dst_hit_k1       range -> front       0.75 (1,407)  469 ps
+   cmd_valid, cmd               csr -> engine        0.20 (375)    1,501 ps
+   cmd_resp                     engine -> csr        0.70 (1,313)  563 ps
+   chk_commit                   engine -> range      0.70 (1,313)  563 ps
+   slot_req                     engine -> front      0.40 (750)    1,126 ps
+   bounds_wr                    csr -> range         0.70 (1,313)  563 ps
+   rb_release                   csr -> engine        0.70 (1,313)  563 ps
+   tbl_rdata_t1                 table -> reduce      0.35 (657)    1,219 ps
+   Block inputs                 pins -> unit         0.30 (563)    1,313 ps
+   Block outputs                unit -> pins         0.70 (1,313)  563 ps
+   ===========================  ===================  ============  ===============
+
+``res_valid_o`` of the resolver is both a block output and an input of the
+front end, so it keeps the tighter default budget. The table read data leave
+the macros about 220 ps after their clock pins, which lag the registers of
+the bank by up to about 90 ps, so that net gets 0.35 of the period, and the
+reduction needs only four gates to its R1 register.
+
+The budgets were derived from the combinational paths between the ports of
+each unit, which Yosys lists when the cone of every output is traced back to
+inputs through gates only. Table 8 gives every such path with its through
+budget. A chain of them across units still fits in one period, because every
+budget counts from the same launching edge (for example engine registers to
+``slot_req`` by 750 ps, then through the front end to ``key_ready_o`` by
+1,313 ps).
+
+.. table:: Table 8. Paths through a unit without a register
+
+   ==================  ===================================  ==========================  ========
+   Unit                From                                 To                          Budget
+   ==================  ===================================  ==========================  ========
+   macl_range_bank     sport_i, dport_i                     src_hit_o, dst_hit_o        1,032 ps
+   macl_update_engine  cmd_valid_i, cmd_i                   cmd_resp_o, chk_commit_o    938 ps
+   macl_csr            AXI AW and W inputs                  bounds_wr_o, rb_release_o   750 ps
+   macl_csr            bounds_shadow_i                      bounds_wr_o                 844 ps
+   macl_key_frontend   slot_req_i                           key_ready_o,                563 ps
+                                                            forced_bubble_o
+   macl_key_frontend   intake_en_i, init_done_i             key_ready_o                 844 ps
+   ==================  ===================================  ==========================  ========
+
+The minimum delays hold the other side of each boundary. A driving unit must
+keep an inter-unit output stable for 20 ps after its clock (minimum output
+delay of -20 ps), and a receiving unit may rely on exactly that (minimum
+input delay of 20 ps). Block ports keep 5 % of the period (94 ps) on both
+sides. There is no false path, multicycle path or other timing exception.
+
+The budgets count from the register clock. Before clock tree synthesis the
+port delays refer to an ideal virtual clock. Once the tree is built,
+``syn/cts_io.tcl`` moves every port delay onto the core clock at the register
+whose WC clock latency is nearest the midpoint of the shortest and longest
+in the unit (``-reference_pin``), before the flow repairs timing. Each corner
+then uses that register's own latency, and the later stages keep the
+reference in the constraints they write. The integrating design balances its
+clock tree so that the reference registers of all units are clocked
+together, and the reset synchronizer drives every unit's reset port within
+the default budget.
+
+9.3 Macro clock tree
+--------------------
 
 The macros have a hold time of 50 ps on every input, and most of their write
 inputs come straight from a register, so the macro clock pins must not lag
-the register clock. The flow builds a separate clock tree for the 129 macro
+the register clock. The flow builds a separate clock tree for the macro
 clock pins. With its default clusters of four macros up to 333 um apart, the
-leaf wires made the macro clock about 500 ps later than the register clock at
-BC, and the 10,000 hold buffers then needed at the macro inputs could not be
-placed beside the tables. The layout build therefore clusters at most two
-macros within 60 um, which brings the macro clock to within about 90 ps of
-the register clock, and it allows the hold buffer cells HB1xp67 to HB4xp67,
-which the platform otherwise excludes with every fractional-drive cell. Hold
-repair after clock tree synthesis then needs about 6,000 cells.
+leaf wires of the earlier whole-top layout made the macro clock about 500 ps
+later than the register clock at BC, and the hold buffers then needed at the
+macro inputs could not be placed beside the tables. Every layout therefore
+clusters at most two macros within 60 um, and it allows the hold buffer
+cells HB1xp67 to HB4xp67, which the platform otherwise excludes with every
+fractional-drive cell.

@@ -19,7 +19,7 @@ SIGNOFF_LINES = {
         rf"(setup|hold) +(WC|BC) worst {NUMBER} tns {NUMBER} violators (\d+)"),
     "routing": re.compile(r"nets (\d+) unrouted (\d+)"),
     "ports": re.compile(
-        rf"(input|output) bits (\d+) missing (\d+) "
+        rf"(input|output) bits (\d+) missing (\d+) unreferenced (\d+) "
         rf"min {NUMBER} {NUMBER} max {NUMBER} {NUMBER}"),
 }
 EXPECTED = {
@@ -75,11 +75,13 @@ def check_signoff(text):
             if int(fields[0]) == 0 or int(fields[1]):
                 fail(f"{fields[1]} of {fields[0]} nets unrouted")
         else:
-            direction, bits, missing = fields[:3]
-            low_min, high_min, low_max, high_max = map(float, fields[3:])
+            direction, bits, missing, unreferenced = fields[:4]
+            low_min, high_min, low_max, high_max = map(float, fields[4:])
             seen[section].add((direction,))
             if int(bits) == 0 or int(missing):
                 fail(f"{missing} minimum or maximum delays missing on {bits} {direction} bits")
+            if int(unreferenced):
+                fail(f"{unreferenced} {direction} bits with delays not moved onto the clock tree")
             if not high_min < low_max:
                 fail(f"{direction} minimum delays ({low_min} to {high_min}) "
                      f"not below maximum delays ({low_max} to {high_max})")

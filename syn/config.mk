@@ -22,10 +22,12 @@ rtl_files = $(foreach entry,$(shell sed -e 's|^-f *|@|' -e '/^+/d' -e '/^\/\//d'
 # SIZE=layout is the reduced build that make pnr places and routes. The
 # smallest stride counts the design accepts keep every unit, and 256 rules per
 # module keep each table above 4,096 bits, so the tables still map to macros.
-# Each unit takes the layout values of the parameters it has.
+# Each unit takes the layout values of the parameters it has. The key front
+# end keeps the shipped stride counts, because at three IPv4 strides the
+# checker hits it receives have no load and their capture would go untimed.
 SIZE                      ?= full
 LAYOUT_PARAMS_macl_top            = RulesPerModule 256 V4Strides 3 V6Strides 6
-LAYOUT_PARAMS_macl_key_frontend   = V4Strides 3 V6Strides 6
+LAYOUT_PARAMS_macl_key_frontend   =
 LAYOUT_PARAMS_macl_range_bank     =
 LAYOUT_PARAMS_macl_stride_bank    = RulesPerModule 256 V4Strides 3 V6Strides 6
 LAYOUT_PARAMS_macl_match_reduce   = RulesPerModule 256 V4Strides 3 V6Strides 6

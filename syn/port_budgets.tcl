@@ -13,6 +13,11 @@
 set budget_default  0.25
 set budget_min      20
 
+# Between units the receiver assumes 50 ps more than the driver's budget,
+# which leaves that much of every period for the wires and clock skew of the
+# top level.
+set budget_wire     50
+
 # Block ports: the integrating design has 30 % of the period on each side.
 # Unit ports that carry block ports under a struct name are listed too.
 set block_inputs    {key_valid_i key_data_i* key_i* key_type_i* key_inner_i key_tag_i*
@@ -56,7 +61,7 @@ proc port_budget {name direction} {
     }
   }
   # A block port that is also an inter-unit net keeps the tighter budget
-  if {$name eq "res_valid_o" || $name eq "res_valid_i"} {
+  if {$name in {res_valid_o res_valid_i}} {
     return $budget_default
   }
   set patterns [expr {$direction eq "input" ? $block_inputs : $block_outputs}]
@@ -75,6 +80,9 @@ proc is_block_port {name direction} {
   if {$design eq "macl_top"} {
     return 1
   }
+  if {$name in {res_valid_o res_valid_i}} {
+    return 0
+  }
   set patterns [expr {$direction eq "input" ? $block_inputs : $block_outputs}]
   foreach pattern $patterns {
     if {[string match $pattern $name]} {
@@ -87,7 +95,7 @@ proc is_block_port {name direction} {
 # Every data port gets a maximum and a minimum delay. The arguments name the
 # clock the delays refer to.
 proc macl_port_delays {args} {
-  global budget_min budget_min_block
+  global budget_min budget_min_block budget_wire
   set period    [get_property [get_clocks core_clock] period]
   set block_min [expr {$period * $budget_min_block}]
   set inputs    [delete_from_list [all_inputs] [get_ports clk_i]]
@@ -95,8 +103,10 @@ proc macl_port_delays {args} {
   foreach port [get_ports -quiet $inputs] {
     set name   [get_name $port]
     set budget [port_budget $name input]
-    set min    [expr {[is_block_port $name input] ? $block_min : $budget_min}]
-    set_input_delay -max [expr {$period * $budget}] {*}$args $port
+    set block  [is_block_port $name input]
+    set wire   [expr {$block ? 0 : $budget_wire}]
+    set min    [expr {$block ? $block_min : $budget_min}]
+    set_input_delay -max [expr {$period * $budget + $wire}] {*}$args $port
     set_input_delay -min $min {*}$args $port
   }
 

@@ -58,7 +58,9 @@ puts $report "nets $nets unrouted $unrouted"
 set sdc_file $::env(OBJECTS_DIR)/6_signoff.sdc
 write_sdc $sdc_file
 
+# A delay without -reference_pin was never moved onto the built clock tree.
 array set port_delay {}
+array set port_unreferenced {}
 proc record_delay {value args} {
   set limits {min max}
   if {"-min" in $args} {
@@ -69,6 +71,9 @@ proc record_delay {value args} {
   foreach port [lindex $args end] {
     foreach limit $limits {
       set ::port_delay($limit,$port) $value
+    }
+    if {"-reference_pin" ni $args} {
+      set ::port_unreferenced($port) 1
     }
   }
 }
@@ -90,6 +95,7 @@ foreach direction {input output} {
   set ports [expr {$direction eq "input" ? [all_inputs] : [all_outputs]}]
   set bits 0
   set missing 0
+  set unreferenced 0
   array set values {min {} max {}}
   foreach object $ports {
     set port [get_full_name $object]
@@ -97,6 +103,9 @@ foreach direction {input output} {
       continue
     }
     incr bits
+    if {[info exists port_unreferenced($port)]} {
+      incr unreferenced
+    }
     foreach limit {min max} {
       if {[info exists port_delay($limit,$port)]} {
         lappend values($limit) $port_delay($limit,$port)
@@ -105,7 +114,7 @@ foreach direction {input output} {
       }
     }
   }
-  set line "$direction bits $bits missing $missing"
+  set line "$direction bits $bits missing $missing unreferenced $unreferenced"
   foreach limit {min max} {
     set sorted [lsort -real $values($limit)]
     if {[llength $sorted] == 0} {

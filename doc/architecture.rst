@@ -259,7 +259,10 @@ of the parameters it has.
    ==============  =======  =======  ================================================
 
 Table 6 lists the unit runs. One stride bank and one match-vector reduction
-are laid out, because both banks are built from the same modules. The top
+are laid out, because both banks are built from the same modules. The key
+front end keeps the shipped stride counts, because at three IPv4 strides the
+checker hits that it receives have no load and their capture would go
+untimed. The top
 level itself keeps only the reset synchronizer (two flip-flops), whose output
 is a port of every unit run.
 
@@ -290,9 +293,11 @@ uncertainty. A port budget is the time after the launching clock edge by
 which a net is valid at the unit boundary. An input port takes the budget of
 its net as its maximum input delay, and an output port takes the period
 minus that budget as its maximum output delay, so the driving and the
-receiving unit of a net share exactly one period. A net that passes through a
-unit without a register gets the difference of its input and output budgets
-as its through budget. Table 7 gives the budgets. A net not listed there is
+receiving unit of a net share one period. Between units the receiver
+assumes 50 ps more than the driver's budget, which leaves that much of every
+period for the wires and clock skew of the top level. A net that passes
+through a unit without a register gets the difference of its input and
+output budgets as its through budget. Table 7 gives the budgets. A net not listed there is
 driven from a register, or from a few gates after one, and has the default.
 
 .. table:: Table 7. Port budgets (fraction of the period, ps)
@@ -300,22 +305,23 @@ driven from a register, or from a few gates after one, and has the default.
    ===========================  ===================  ============  ===============
    Net                          From -> to           Budget        Receiver keeps
    ===========================  ===================  ============  ===============
-   Default (register outputs)   any                  0.25 (469)    1,407 ps
-   sport_k1, dport_k1           front -> range       0.20 (375)    1,501 ps
-   src_hit_k1, dst_hit_k1       range -> front       0.75 (1,407)  469 ps
-   cmd_valid, cmd               csr -> engine        0.20 (375)    1,501 ps
-   cmd_resp                     engine -> csr        0.70 (1,313)  563 ps
-   chk_commit                   engine -> range      0.70 (1,313)  563 ps
-   slot_req                     engine -> front      0.40 (750)    1,126 ps
-   bounds_wr                    csr -> range         0.70 (1,313)  563 ps
-   rb_release                   csr -> engine        0.70 (1,313)  563 ps
-   tbl_rdata_t1                 table -> reduce      0.35 (657)    1,219 ps
+   Default (register outputs)   any                  0.25 (469)    1,357 ps
+   sport_k1, dport_k1           front -> range       0.20 (375)    1,451 ps
+   src_hit_k1, dst_hit_k1       range -> front       0.75 (1,407)  419 ps
+   cmd_valid, cmd               csr -> engine        0.20 (375)    1,451 ps
+   cmd_resp                     engine -> csr        0.70 (1,313)  513 ps
+   chk_commit                   engine -> range      0.70 (1,313)  513 ps
+   slot_req                     engine -> front      0.40 (750)    1,076 ps
+   bounds_wr                    csr -> range         0.70 (1,313)  513 ps
+   rb_release                   csr -> engine        0.70 (1,313)  513 ps
+   tbl_rdata_t1                 table -> reduce      0.35 (657)    1,169 ps
    Block inputs                 pins -> unit         0.30 (563)    1,313 ps
    Block outputs                unit -> pins         0.70 (1,313)  563 ps
    ===========================  ===================  ============  ===============
 
 ``res_valid_o`` of the resolver is both a block output and an input of the
-front end, so it keeps the tighter default budget. The table read data leave
+front end, so it keeps the default budget and the minimum delays of an
+inter-unit net. The table read data leave
 the macros about 220 ps after their clock pins, which lag the registers of
 the bank by up to about 90 ps, so that net gets 0.35 of the period, and the
 reduction needs only four gates to its R1 register.
@@ -326,20 +332,22 @@ inputs through gates only. Table 8 gives every such path with its through
 budget. A chain of them across units still fits in one period, because every
 budget counts from the same launching edge (for example engine registers to
 ``slot_req`` by 750 ps, then through the front end to ``key_ready_o`` by
-1,313 ps).
+1,313 ps). The through budgets of Table 8 include the 50 ps wire allowance
+at their inputs from other units.
 
 .. table:: Table 8. Paths through a unit without a register
 
    ==================  ===================================  ==========================  ========
    Unit                From                                 To                          Budget
    ==================  ===================================  ==========================  ========
-   macl_range_bank     sport_i, dport_i                     src_hit_o, dst_hit_o        1,032 ps
-   macl_update_engine  cmd_valid_i, cmd_i                   cmd_resp_o, chk_commit_o    938 ps
+   macl_range_bank     sport_i, dport_i                     src_hit_o, dst_hit_o        982 ps
+   macl_update_engine  cmd_valid_i, cmd_i                   cmd_resp_o, chk_commit_o    888 ps
    macl_csr            AXI AW and W inputs                  bounds_wr_o, rb_release_o   750 ps
-   macl_csr            bounds_shadow_i                      bounds_wr_o                 844 ps
-   macl_key_frontend   slot_req_i                           key_ready_o,                563 ps
+   macl_csr            bounds_shadow_i                      bounds_wr_o                 794 ps
+   macl_key_frontend   slot_req_i                           key_ready_o,                513 ps
                                                             forced_bubble_o
-   macl_key_frontend   intake_en_i, init_done_i             key_ready_o                 844 ps
+   macl_key_frontend   intake_en_i, init_done_i             key_ready_o,                794 ps
+                                                            forced_bubble_o
    ==================  ===================================  ==========================  ========
 
 The minimum delays hold the other side of each boundary. A driving unit must
@@ -347,6 +355,8 @@ keep an inter-unit output stable for 20 ps after its clock (minimum output
 delay of -20 ps), and a receiving unit may rely on exactly that (minimum
 input delay of 20 ps). Block ports keep 5 % of the period (94 ps) on both
 sides. There is no false path, multicycle path or other timing exception.
+The reset net from the synchronizer to the units is left to the integrating
+design, and each unit receives it within the default budget.
 
 The budgets count from the register clock. Before clock tree synthesis the
 port delays refer to an ideal virtual clock. Once the tree is built,
@@ -354,7 +364,8 @@ port delays refer to an ideal virtual clock. Once the tree is built,
 whose WC clock latency is nearest the midpoint of the shortest and longest
 in the unit (``-reference_pin``), before the flow repairs timing. Each corner
 then uses that register's own latency, and the later stages keep the
-reference in the constraints they write. The integrating design balances its
+reference in the constraints they write, which the sign-off check verifies
+for every port. The integrating design balances its
 clock tree so that the reference registers of all units are clocked
 together, and the reset synchronizer drives every unit's reset port within
 the default budget.

@@ -276,11 +276,44 @@ update target.
 
 Write rule, Delete rule, Write action and Set bank mode each hold one of the
 QueueDepth (4) queue entries from commit until their write-back has finished.
-Write-back runs in commit order. Under a saturating key stream a Write rule
-needs 16 slots and finishes about 260 cycles after it reaches the head of the
-queue. The other queued commands need one slot. STATUS.QUEUE_LEVEL gives the
-number of occupied entries. A doorbell that needs an entry when all are
+Write-back runs in commit order. A Write rule needs 16 slots and the other
+queued commands need one slot. While a readback is BUSY, its probes also take
+one slot after each entry written back (Section 10). STATUS.QUEUE_LEVEL gives
+the number of occupied entries. A doorbell that needs an entry when all are
 occupied is refused.
+
+The write-back time of an entry is counted from the edge on which it reaches
+the head of the queue to the edge on which it is released and QUEUE_LEVEL
+falls. An entry reaches the head when the entry ahead of it is released, or
+at its commit if the queue is empty. Under a saturating key stream every slot
+is a forced bubble (Section 7.1), and a forced bubble reaches the update
+engine three edges after the key port. The first slot of an entry is forced
+at most BubbleSpacing cycles after the entry reaches the head, and each
+further slot BubbleSpacing cycles after the one before. An entry that needs S
+slots, plus one probe slot, is therefore released within T_wb cycles of
+reaching the head:
+
+::
+
+   T_wb = 3 + (S + 1) x BubbleSpacing
+
+   Write rule              3 + (16 + 1) x 16  =  275 cycles
+   Other queue commands    3 + (1 + 1) x 16   =   35 cycles
+
+The figures are for the shipped build. S follows from the 16 words of a
+stride table, so BubbleSpacing is the only parameter in the bound. A queue
+that holds QueueDepth Write rules is empty within QueueDepth x 275 = 1,100
+cycles of its last commit.
+
+A queue command refused with QUEUE_FULL waits only for the entry at the head
+to be released, so QueueDepth does not enter into the wait. Software that
+retries at once, offering the next doorbell as soon as the refused one has its
+B response, is accepted at the first retry after that release. Counted from
+the W handshake of the first refused doorbell to that of the accepted one,
+the refusal lasts at most T_wb of the head entry plus one retry interval (from
+one W handshake to the next). Under a saturating key stream that is 275 cycles
+plus one retry interval with a Write rule at the head, and 35 cycles plus one
+retry interval with any other command at the head.
 
 8.4 Errors
 ----------
@@ -496,8 +529,9 @@ meet on one address or resource.
    Two commands on one index                           Applied in doorbell order. The youngest Write rule or Delete
                                                        rule decides matching. The youngest Write rule or Write
                                                        action decides the action.
-   Queue command while every entry is occupied         Refused with QUEUE_FULL and no effect. Read rule and Commit
-                                                       checkers need no entry, so a full queue never refuses them.
+   Queue command while every entry is occupied         Refused with QUEUE_FULL and no effect until the head entry
+                                                       is released (Section 8.3). Read rule and Commit checkers
+                                                       need no entry, so a full queue never refuses them.
    Doorbell while a command is being written back      Commits at once if an entry is free.
    Set bank mode and queued commands of that bank      Older commands of the bank cease to match at the switch. The
                                                        bank reads as empty until rewritten. Younger commands are

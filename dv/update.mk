@@ -35,4 +35,7 @@ UPD_TESTS := regmap:1 saturate:2 burst4:3 read_v6_write:4 mixed_catchall:5 \
              reset_axi:29 soak:30 read_other_row:31 mode_same:32 \
              queue_edge:33 action_unwritten:34 read_queued:35 irq_rb_race:36
 
+UPD_TESTS += queue_drain:39
+upd_DEPS  += dv/tb/update/macl_upd_drain_tests.svh
+
 TESTS += $(addprefix upd:,$(UPD_TESTS))

@@ -79,7 +79,48 @@ that covers it. Test names are bench:test as registered in the Makefile.
 
 The budget review recomputed the 16-cycle latency (buffer write at edge 15,
 handshake at edge 16), 15 keys in 16 cycles with one forced bubble in 16
-cycles, about 260 to 270 cycles to write back one rule under saturating keys,
+cycles, about 260 to 270 cycles to write back one rule under saturating keys
+(the interface specification now states the worst-case bound, Section 8.3),
 the macro counts (2,688 register files and 2 action memories), the probe
 counts (545 and 1,313) and the stage delays against 1.876 ns, and found them
 to hold.
+
+4 Layout constraints
+====================
+
+The move to a layout of each unit alone, with one set of port budgets for
+every unit (architecture specification, Section 9), was reviewed in the same
+way by a reviewer who had no part in it. The reviewer synthesized every unit
+in Yosys, traced the combinational paths between ports, and ran OpenSTA with
+the constraints on the unit netlists and on small two-corner designs. Table 2
+lists the findings.
+
+.. table:: Table 2. Layout constraint findings
+
+   ==  ==================================================  ========  ==================================================  ==============================================
+   No  Failing case                                        Severity  Fix                                                 Covered by
+   ==  ==================================================  ========  ==================================================  ==============================================
+   13  Bus ports such as sport_i[9] and src_hit_o[14]      High      Ports match the budget table by the name without    make pnr (every unit's sign-off report lists
+       fell through to the default budget, so the range              the bit index.                                      the delays of every port)
+       bank's through path had -384.9 ps of slack.
+   14  The virtual clock latency took -min as the hold     High      Port delays move onto the core clock at a register  make pnr (check_pnr.py fails a port whose
+       value, but OpenSTA reads -min and -max as early               near the latency midpoint (-reference_pin), so      delays were not moved onto the built clock)
+       and late, so setup at WC used the BC latency:                 each corner uses its own latency.
+       -91.25 ps at the stride bank's read data.
+   15  Macro read data were budgeted as register outputs,  Medium    tbl_rdata_t1 gets 0.35 of the period.               make pnr (macl_stride_bank, macl_match_reduce)
+       leaving 9.8 ps after the macro clock-to-output.
+   16  res_valid_o kept the block output minimum delay     Medium    res_valid keeps the inter-unit minimum delays.      make pnr (macl_resolver, macl_key_frontend)
+       (+94 ps) while the front end assumed 20 ps.
+   17  At three IPv4 strides the front end's checker hit   Medium    The front end is laid out at the shipped stride     make pnr (macl_key_frontend)
+       inputs have no load, so their capture is untimed.             counts.
+   18  Budgets of each inter-unit net summed to exactly    Medium    The receiver assumes 50 ps more than the driver's   make pnr
+       one period, with nothing left for top-level wires             budget. The reset net is left to the integrating
+       and clock skew.                                               design, as stated.
+   19  make netlist still named the routed netlist of the  Medium    The netlist tests take the synthesized top          make netlist
+       whole block, which no longer exists.                          netlist of the layout size.
+   20  The latency step could be skipped without notice    Low       The sign-off report counts ports whose delays were  make pnr (check_pnr.py)
+       (SKIP_CTS_REPAIR_TIMING).                                     not moved onto the built clock.
+   21  Through budgets of intake_en_i and init_done_i to   Low       Listed in Table 8 of the architecture               Architecture specification, Section 9.2
+       key_ready_o and of bounds_shadow_i were not                   specification.
+       stated.
+   ==  ==================================================  ========  ==================================================  ==============================================

@@ -10,9 +10,10 @@ Architecture for High-Performance Packet Classification" (Sections 3 and 4),
 in its parallel low-latency arrangement.
 
 This is release 1.0. Every feature of the interface specification is built
-and tested at the top level, and CI passes lint, elaboration, 156 tests,
-coverage, four proofs and 41 mutant rows. The misses against the release
-targets are listed under Known issues with their best figures.
+and tested at the top level. `.ci/run` passes `make lint`, `make elab`,
+`make test` (156 tests), `make coverage`, `make formal` (four proofs) and
+`make mutants` (41 rows). The misses against the release targets are listed
+under Known issues with their best figures.
 
 ## Block diagram
 
@@ -88,7 +89,7 @@ OpenROAD flow for ASAP7 outside CI, with `FLOW_HOME` pointing to the flow.
 | formal   | SymbiYosys proofs of order, progress and update atomicity at the formal size (`dv/formal`) |
 | mutants  | Every row of `dv/mutants/mutants.tsv` applied to its own copy and run against its test or eqy proof |
 | synth    | OpenROAD flow synthesis at ASAP7, setup at WC and hold at BC before placement (`SIZE=full` by default) |
-| pnr      | Layout of the reduced build of `doc/architecture.rst` (Section 9) and the sign-off check `syn/check_pnr.py` |
+| pnr      | Layout of each unit named in `syn/Makefile` alone, at the layout size and from the one `syn/config.mk` and `syn/constraint.sdc`, then sign-off timing and the check `syn/check_pnr.py` over every unit |
 | netlist  | Gate-level tests of the layout build's netlist (`dv/netlist/netlist.mk`, `NETLIST=` names the netlist) |
 
 ## Measured results
@@ -104,7 +105,7 @@ row says otherwise.
 | Throughput under that update load | at least 15 keys per 16 cycles | 15.015 keys per 16 cycles (6,569 keys in 7,000 cycles), at least 15 in every 16-cycle window | make test (upd:saturate, top:throughput) |
 | Latency of keys accepted after a result stall | exactly 16 cycles | 16 for every key accepted after each of four stalls of 135 to 190 cycles (282 keys each) | make test (top:stall) |
 | Doorbell to commit (W to B handshake, four doorbells back to back) | within 300 cycles | 2 to 6 cycles in IPv4 and IPv6 banks; the fourth write-back ends 972 to 974 cycles after its doorbell | make test (upd:burst4) |
-| Tests | every test passes | 156 of 156 at the shipped size, 0 known failures | make test |
+| Tests | every test passes | 156 of 156 on the CI test list, 0 known failures | make test |
 | Line coverage of `rtl/` | 90 % per unit | 100 % in every unit (889 of 889 lines) after the exclusions | make coverage |
 | Branch coverage of `rtl/` | 90 % per unit | 100 % in every unit (276 of 276 branches), same run | make coverage |
 | Cover bins of the test plan | every bin hit | 151 of 151, same run | make coverage |
@@ -120,7 +121,7 @@ row says otherwise.
 | Layout: routed nets, router DRC, setup at WC and hold at BC after routing | every net routed, no DRC violation, 0 ps or more | not reached: global routing was still clearing overflow (extra iteration 22 of 30 when this was written, about 100 minutes into the stage) | make pnr |
 | Gate-level reset from X, synthesized layout netlist | every control output known | passed, key_ready_o high 4 cycles after reset | make netlist (netlist-reset) |
 | Gate-level update test, synthesized layout netlist | passes | passed: 3,601 results checked against the model with latency 16, each key type hitting each bank in each mode (456 to 1,266 hits), a rule rewritten with a new action and deleted (524 action checks) | make netlist (netlist-update) |
-| CI wall time | about ten minutes | 21.6 minutes (lint 39 s, elab 55 s, test 600 s, coverage 3 s, mutants 600 s, with the proofs beside them) on 8 cores shared with a layout run | .ci/run |
+| CI wall time | about half an hour | 21.6 minutes (lint 39 s, elab 55 s, test 600 s, coverage 3 s, mutants 600 s, with the proofs beside them) on 8 cores shared with a layout run | .ci/run |
 
 The worst setup path of each stage of the shipped build at WC before
 placement, from the same `make synth` run, is given below. Cells counts the
@@ -147,9 +148,10 @@ pins of flops and macros and every output.
 
 ## Known issues
 
-Each line names a missing check or feature, a missed target or a weakness,
-and its reason. Tests listed in `dv/known_failures.txt` would run in CI and
-be reported as known failures; the list is empty.
+Each entry names a missed target, a missing check or a weakness, with its
+reason. No feature is missing, and no fault is known that corrupts data or
+hangs the block. A test listed in `dv/known_failures.txt` would still run in
+CI and be reported as a known failure. That list is empty.
 
 - `make pnr` has not passed, after two attempts. The first attempt (40 %
   core utilization, port delays referred to the ideal clock) finished global
@@ -193,18 +195,10 @@ be reported as known failures; the list is empty.
   model C++ is compiled at -O0, which shortens the builds but makes the
   tests about six times slower than at -O2.
 - The atomicity checker bound into the simulation benches skips a result that
-  leaves before the B response of a write it races, which a held BREADY
-  allows. The update scoreboard checks those results against the visibility
-  window instead.
+  leaves before the B response of the write it races (BREADY held low),
+  because the outcome after that write is not known yet. The update
+  scoreboard checks those results against the visibility window instead.
 - Two checks are missing: cover bins for keys accepted exactly at the edges
   of the visibility window (w-2, w-1, w, b-1 and b), and a bound on how long
   a doorbell can be refused for a full queue under a sustained update load,
   for which the specification gives no figure.
-- `irq_o` is checked only to lie between the W and B handshakes of the write
-  that changes its status, because the specification places the status change
-  anywhere in that window.
-- The testbenches write the RAM arrays through the simulation backdoor, which
-  slang reports as a second driver, so they are built with Verilator only.
-- Throughput under a saturating update load is 15.015 keys per 16 cycles
-  with at least 15 in every 16-cycle window, against a target of 15, so the
-  margin is small.

@@ -6,6 +6,7 @@
 REDUCE_TB := dv/unit/reduce/tb_prio_enc_harness.sv \
              dv/unit/reduce/tb_reduce_harness.sv \
              dv/unit/reduce/tb_match_reduce.sv
+REDUCE_INC := dv/unit/reduce/tb_reduce_random.svh
 
 # Reduced size with both stride-group layouts, and the encoders alone
 BENCHES      += reduce
@@ -13,7 +14,7 @@ reduce_TOP   := tb_match_reduce
 reduce_SRCS  := rtl/pkg/macl_pkg.sv -f rtl/reduce/reduce.f $(REDUCE_TB)
 reduce_FLAGS := +incdir+rtl/include -GRulesPerModule=64 -GV4Strides=3 -GV6Strides=6 -GWideV6Strides=8 \
                 -GWithPrioEnc=1
-reduce_DEPS  := $(REDUCE_TB)
+reduce_DEPS  := $(REDUCE_TB) $(REDUCE_INC)
 
 # Shipped size
 BENCHES           += reduce_full
@@ -21,7 +22,7 @@ reduce_full_TOP   := tb_match_reduce
 reduce_full_SRCS  := $(reduce_SRCS)
 reduce_full_FLAGS := +incdir+rtl/include -GRulesPerModule=1024 -GV4Strides=34 -GV6Strides=82 -GWideV6Strides=0 \
                      -GWithPrioEnc=0
-reduce_full_DEPS  := $(REDUCE_TB)
+reduce_full_DEPS  := $(REDUCE_TB) $(REDUCE_INC)
 
 TESTS += reduce:empty:1 reduce:single:1 reduce:many:2 reduce:modes:3 reduce:valid:4
 TESTS += reduce:search_flush:5 reduce:masks:6 reduce:probe:7

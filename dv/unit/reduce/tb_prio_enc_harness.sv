@@ -42,31 +42,7 @@ module tb_prio_enc_harness #(
   // --------------------------------------------------------------------------
   // Random source
   // --------------------------------------------------------------------------
-  longint unsigned rng_q;
-
-  function automatic int unsigned rand32();
-    rng_q ^= rng_q >> 12;
-    rng_q ^= rng_q << 25;
-    rng_q ^= rng_q >> 27;
-    return 32'((rng_q * 64'h2545_F491_4F6C_DD1D) >> 32);
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return (rand32() % 100) < percent;
-  endfunction
-
-  function automatic vector_t random_bits();
-    logic [RandomWords*32-1:0] wide;
-    for (int i = 0; i < RandomWords; i++) wide[i*32+:32] = rand32();
-    return wide[Width-1:0];
-  endfunction
-
-  // Density 2^-shift per bit
-  function automatic vector_t sparse_bits(int unsigned shift);
-    vector_t v = '1;
-    for (int unsigned k = 0; k < shift; k++) v &= random_bits();
-    return v;
-  endfunction
+  `include "dv/unit/reduce/tb_reduce_random.svh"
 
   function automatic vector_t lowest_at(int unsigned position);
     vector_t ones = '1;

@@ -406,6 +406,20 @@ package macl_tb_pkg;
     return s;
   endfunction
 
+  // Result whose tag, type or inner flag differs from its key
+  function automatic string echo_error(int checked, macl_result_t got, macl_key_item_t item);
+    return $sformatf(
+        "result %0d: tag/type/inner %0d/%0d/%0d, expected %0d/%0d/%0d",
+        checked,
+        got.tag,
+        got.ktype,
+        got.inner,
+        item.tag,
+        item.ktype,
+        item.inner
+    );
+  endfunction
+
   // ==========================================================================
   // macl_ruleset
   // ==========================================================================
@@ -1074,18 +1088,7 @@ package macl_tb_pkg;
       lo     = (tl.min_seen(p.at_edge) > lower_k) ? tl.min_seen(p.at_edge) : lower_k;
       hi     = tl.max_seen(p.at_edge);
       search = search_prefixes(tl, p.item, got, lo, hi);
-      if (!search.echo_ok) begin
-        error($sformatf(
-              "result %0d: tag/type/inner %0d/%0d/%0d, expected %0d/%0d/%0d",
-              checked,
-              got.tag,
-              got.ktype,
-              got.inner,
-              p.item.tag,
-              p.item.ktype,
-              p.item.inner
-              ));
-      end
+      if (!search.echo_ok) error(echo_error(checked, got, p.item));
       if (search.missing >= 0) error($sformatf("prefix %0d no longer held", search.missing));
       if (search.found < 0) begin
         error($sformatf(

@@ -1233,18 +1233,7 @@ package macl_upd_pkg;
       if (lower_k > lo) lo = lower_k;
       hi     = tl.max_seen(p.at_edge);
       search = search_prefixes(tl, p.item, got, lo, hi);
-      if (!search.echo_ok) begin
-        error($sformatf(
-              "result %0d: tag/type/inner %0d/%0d/%0d, expected %0d/%0d/%0d",
-              checked,
-              got.tag,
-              got.ktype,
-              got.inner,
-              p.item.tag,
-              p.item.ktype,
-              p.item.inner
-              ));
-      end
+      if (!search.echo_ok) error(echo_error(checked, got, p.item));
       if (search.missing >= 0) error($sformatf("prefix %0d no longer held", search.missing));
       if (search.found < 0) begin
         error($sformatf(

@@ -234,9 +234,10 @@ bounds and readback registers are flip-flops.
 9 Layout
 ========
 
-The shipped build has 219,439 standard cells and 2,690 macros after
-synthesis, beyond what the flow can place and route here. ``make pnr``
-therefore lays out each unit alone at a reduced size, from the one
+The shipped build has about 219,000 standard cells and 2,690 macros after
+synthesis (``make synth``), past the 40,000 cells up to which the flow lays
+out a block whole. ``make pnr`` therefore lays out each unit alone at a
+reduced size, from the one
 ``syn/config.mk`` and the one ``syn/constraint.sdc``, with ``DESIGN_NAME``
 selecting the unit. ``make synth`` still synthesizes and times the whole top
 at full size, which covers the paths between units before placement.

@@ -401,9 +401,9 @@ so. The outcome of each run is given in Section 5 and in the README.
    ==================================  ====================  ======================================================
    Requirement                         Specification         Check
    ==================================  ====================  ======================================================
-   4,096 IPv4, 2,048 IPv6 or 2,048     Interface 2, 6.2      top:random_full (4,096 IPv4), top:mixed (2,048 plus
-   plus 1,024 mixed rules in two                             1,024). No test fills both banks with 2,048 IPv6
-   banks                                                     rules.
+   4,096 IPv4, 2,048 IPv6 or 2,048     Interface 2, 6.2      top:random_full (4,096 IPv4), top:v6_full (2,048
+   plus 1,024 mixed rules in two                             IPv6), top:mixed (2,048 plus 1,024)
+   banks
    StrideBV with 4-bit strides,        Architecture 1, 3     reduce:random, reduce_full:random, top:random_full
    modules of 1,024 rules, degree-4
    encoders, parallel arrangement
@@ -443,8 +443,9 @@ so. The outcome of each run is given in Section 5 and in the README.
    Registers, command queue and        Interface 8, 9, 10    upd:regmap, upd:errors, upd:burst4,
    readback of any rule over                                 upd:readback_fields, upd:read_supersede, upd:irq
    AXI4-Lite
-   Outcome or freedom of order         Interface 11          The rows of Table 3 for Section 11. Reset against an
-   wherever requests meet                                    open AXI handshake or a waiting result has no test.
+   Outcome or freedom of order         Interface 11          The rows of Table 3 for Section 11, with upd:reset_axi
+   wherever requests meet                                    and upd:reset_regs for a reset against an open AXI
+                                                             handshake or a waiting result
    /0 and /128 prefixes                Interface 6.1         top:prefix
    Range of 0 to 65,535 against a      Interface 6.1, 6.3    top:full_range
    don't-care checker

@@ -78,11 +78,18 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Global routing of the whole layout build at 40 % needed many extra
 # iterations to clear overflow, so it and the two units that carry the
-# table read buses get a larger core.
+# table read buses get a larger core. The register block has more ports
+# than a core at 40 % has pin positions on its edge, and the action memory
+# macro is 167 um tall, so those units get a larger or a taller core.
 ifeq ($(SIZE)-$(DESIGN_NAME),layout-macl_top)
 export CORE_UTILIZATION    = 30
 else ifneq ($(filter macl_stride_bank macl_match_reduce,$(DESIGN_NAME)),)
 export CORE_UTILIZATION    = 30
+else ifeq ($(DESIGN_NAME),macl_csr)
+export CORE_UTILIZATION    = 15
+else ifeq ($(DESIGN_NAME),macl_resolver)
+export CORE_UTILIZATION    = 30
+export CORE_ASPECT_RATIO   = 2
 else
 export CORE_UTILIZATION    = 40
 endif

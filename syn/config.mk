@@ -88,7 +88,7 @@ export CORE_UTILIZATION    = 30
 else ifeq ($(DESIGN_NAME),macl_csr)
 export CORE_UTILIZATION    = 15
 else ifeq ($(DESIGN_NAME),macl_resolver)
-export CORE_UTILIZATION    = 30
+export CORE_UTILIZATION    = 25
 export CORE_ASPECT_RATIO   = 2
 else
 export CORE_UTILIZATION    = 40

@@ -8,8 +8,9 @@
 # register whose WC latency is nearest the midpoint of the shortest and
 # longest, so each corner uses its own latency. The flow has no step between
 # the tree and its timing repair, so the repair procedure is wrapped.
-# The flow clears SDC_FILE from the environment of this stage
-source [file join [file dirname [info script]] port_budgets.tcl]
+# The flow clears SDC_FILE from the environment of this stage and sources
+# this file inside a procedure, so the budgets are read at global level.
+uplevel #0 [list source [file join [file dirname [info script]] port_budgets.tcl]]
 
 proc macl_latency_midpoint {scene} {
   sta::redirect_string_begin

@@ -1,14 +1,14 @@
 # ============================================================================
 # netlist.mk
-# Gate-level tests of the layout netlist
+# Gate-level tests of the synthesized top
 # ============================================================================
 
-# The routed netlist of make pnr by default. NETLIST may name another netlist
-# of the layout size, such as the synthesized 1_2_yosys.v of the same run.
+# The top netlist of make synth SIZE=layout by default. NETLIST may name any
+# other macl_top netlist of the layout size.
 FLOW_HOME      ?= /OpenROAD-flow-scripts/flow
 IVERILOG       ?= iverilog
 VVP            ?= vvp
-NETLIST        ?= $(BUILD)/pnr/results/asap7/macl/base/6_final.v
+NETLIST        ?= $(BUILD)/syn/layout/results/asap7/macl/base/1_2_yosys.v
 NETLIST_SEED   ?= 41
 
 CELL_DIR       := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -27,6 +27,9 @@ LAYOUT_DECL    := $(shell echo $(LAYOUT_PARAMS) | \
 # ----------------------------------------------------------------------------
 # Netlist with the parameter list of the RTL top
 # ----------------------------------------------------------------------------
+$(NETLIST):
+	@echo "netlist $@ not found, run make synth SIZE=layout with the same BUILD or set NETLIST"; exit 1
+
 # The flow writes macl_top without parameters. Benches set the size on their
 # instance, so the layout size is declared on the netlist module and ignored.
 $(GATE_TOP): $(NETLIST) syn/config.mk
@@ -45,11 +48,11 @@ BENCHES   += gate
 gate_TOP  := tb_update
 gate_SRCS  = +define+MACL_NETLIST rtl/pkg/macl_pkg.sv rtl/update/macl_update_pkg.sv \
              $(MACRO_MODELS) $(foreach model,$(CELL_MODELS),$(if $(findstring _SEQ_,$(model)),,$(model))) $(FLOP_MODELS) \
-             $(GATE_TOP) $(UPD_TB) $(abspath $(UPD_C)) \
+             $(GATE_TOP) $(UPD_NETLIST_TB) $(abspath $(UPD_C)) \
              -CFLAGS -I$(abspath sw) -CFLAGS -I$(abspath dv/model)
 gate_FLAGS = +incdir+rtl/include $(LAYOUT_G) -Wno-SPECIFYIGN -Wno-MULTIDRIVEN \
              --timescale 1ns/1ps --output-split-cfuncs 5000
-gate_DEPS  = $(UPD_TB) $(UPD_C) dv/model/macl_model.h sw/macl_regs.h
+gate_DEPS  = $(UPD_NETLIST_TB) $(UPD_C) dv/model/macl_model.h sw/macl_regs.h
 
 # ----------------------------------------------------------------------------
 # Reset from X (Icarus)
@@ -68,5 +71,5 @@ netlist-reset: $(BUILD)/netlist/reset_x.vvp
 
 OFFLINE_TESTS += gate:netlist:$(NETLIST_SEED)
 
-netlist-update:
+netlist-update: $(GATE_TOP)
 	@BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_tests.sh . gate:netlist:$(NETLIST_SEED)

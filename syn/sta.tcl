@@ -105,31 +105,32 @@ proc path_shape {path_end} {
 # Worst setup path per stage
 # ----------------------------------------------------------------------------
 # Register and macro data pins go to the first row whose pattern matches the
-# instance name. Pins that no row claims are reported as Other, which keeps
-# a renamed register in the table.
+# instance name. Pins that no row claims are reported as Other, which keeps a
+# renamed register in the table. A unit that synthesis flattens is joined to
+# its parent by a dot instead of a slash, hence the ? after each unit name.
 set stages {
-  {Inputs to K0}        {u_frontend/k0_*}
-  {K0 to K1}            {u_frontend/k1_* u_frontend/sport_k1_o* u_frontend/dport_k1_o*}
-  {K1 to K2}            {u_frontend/k2_*}
-  {K2 to K3}            {u_frontend/*_k3_o* u_update_engine/*_k3_*}
-  {K3 to T0}            {g_bank*u_stride_bank/addr_q* g_bank*u_stride_bank/?en_q*
-                         g_bank*u_stride_bank/wmask_q* g_bank*u_stride_bank/g_table*wbit_q*
-                         u_update_engine/u_override/cand_t0_q*}
-  {T0 to T1}            {g_bank*u_stride_bank/*u_macro/*}
-  {T1 to R1}            {g_bank*u_match_reduce/g_slice*}
-  {R1 to R2}            {g_bank*u_match_reduce/module_vec_q* g_bank*u_match_reduce/search_q*
-                         g_bank*u_match_reduce/tap_*}
-  {R2 to P4}            {g_bank*u_match_reduce/g_module*}
-  {P4 to G}             {u_resolver.*_g_q*}
-  {G to A1}             {u_resolver.*_a1_q* u_resolver.u_action_ram/*}
-  {A1 to A2}            {u_resolver.*_a2_*}
-  {A2 to O}             {u_resolver.u_result_fifo/*}
+  {Inputs to K0}        {u_frontend?k0_*}
+  {K0 to K1}            {u_frontend?k1_* u_frontend?sport_k1_o* u_frontend?dport_k1_o*}
+  {K1 to K2}            {u_frontend?k2_*}
+  {K2 to K3}            {u_frontend?*_k3_o* u_update_engine?*_k3_*}
+  {K3 to T0}            {g_bank*u_stride_bank?addr_q* g_bank*u_stride_bank??en_q*
+                         g_bank*u_stride_bank?wmask_q* g_bank*u_stride_bank?g_table*wbit_q*
+                         u_update_engine?u_override?cand_t0_q*}
+  {T0 to T1}            {g_bank*u_stride_bank?*u_macro/*}
+  {T1 to R1}            {g_bank*u_match_reduce?g_slice*}
+  {R1 to R2}            {g_bank*u_match_reduce?module_vec_q* g_bank*u_match_reduce?search_q*
+                         g_bank*u_match_reduce?tap_*}
+  {R2 to P4}            {g_bank*u_match_reduce?g_module*}
+  {P4 to G}             {u_resolver?*_g_q*}
+  {G to A1}             {u_resolver?*_a1_q* u_resolver?u_action_ram?*}
+  {A1 to A2}            {u_resolver?*_a2_*}
+  {A2 to O}             {u_resolver?u_result_fifo?*}
   {Context delay lines} {*_delay*}
-  {Key front end}       {u_frontend/*}
-  {Update engine}       {u_update_engine/*}
-  {Register block}      {u_csr/*}
-  {Range bank}          {u_range_bank/*}
-  {Reset synchronizer}  {u_reset_sync*}
+  {Key front end}       {u_frontend?*}
+  {Update engine}       {u_update_engine?*}
+  {Register block}      {u_csr?*}
+  {Range bank}          {u_range_bank?*}
+  {Reset synchronizer}  {u_reset_sync?*}
 }
 
 set labels {}

@@ -88,9 +88,9 @@ OpenROAD flow for ASAP7 outside CI, with `FLOW_HOME` pointing to the flow.
 | coverage | Merges the coverage data of the last `make test`: lines and branches of `rtl/` per unit against 90 %, every cover bin of the test plan, exclusions in `dv/coverage/exclusions.txt` |
 | formal   | SymbiYosys proofs of order, progress and update atomicity at the formal size (`dv/formal`) |
 | mutants  | Every row of `dv/mutants/mutants.tsv` applied to its own copy and run against its test or eqy proof |
-| synth    | OpenROAD flow synthesis at ASAP7, setup at WC and hold at BC before placement (`SIZE=full` by default) |
+| synth    | OpenROAD flow synthesis of the whole top at ASAP7, setup at WC and hold at BC before placement with the worst path of each stage (`SIZE=full` by default) |
 | pnr      | Layout of each unit named in `syn/Makefile` alone, at the layout size and from the one `syn/config.mk` and `syn/constraint.sdc`, then sign-off timing and the check `syn/check_pnr.py` over every unit |
-| netlist  | Gate-level tests of the layout build's netlist (`dv/netlist/netlist.mk`, `NETLIST=` names the netlist) |
+| netlist  | Gate-level tests of the synthesized top of `make synth SIZE=layout` (run first with the same `BUILD`; `NETLIST=` names another netlist), see `dv/netlist/netlist.mk` |
 
 ## Measured results
 
@@ -112,39 +112,43 @@ row says otherwise.
 | Order, latency and progress proofs, formal size | complete | order, progress of intake and progress of the engine proved by k-induction (k = 18) | make formal |
 | Update atomicity proof, formal size | depth 90 or induction | bounded, depth 26 (312 s) | make formal |
 | Mutants | every row killed, equivalent or waived (at most two) | 41 rows: 36 killed, 3 proved equivalent by eqy (m26, m27, m36), 2 waived (m30, m38), 600 s | make mutants |
-| Setup at WC, 533 MHz, before placement, shipped build | 0 ps or more | +678.9 ps, worst path from the engine queue head to key_ready_o | make synth |
-| Hold at BC before placement, shipped build | 0 ps or more | -25.4 ps on 2,996 endpoints with ideal clocks, left to hold repair after clock tree synthesis | make synth |
-| Standard cells and macros, shipped build | none | 219,439 cells (30,109 um2), 2,688 fakeregfile_64x64 and 2 fakeram7_2048x39 (635,981 um2) | make synth |
-| Setup at WC / hold at BC before placement, layout build | 0 ps or more | +661 ps / -31.6 ps (repaired by the flow after clock tree synthesis) | make synth SIZE=layout |
-| Layout build cells and macros | about 40,000 cells | 64,592 cells, 64 fakeregfile_64x64, 1 fakeram7_2048x39 | make pnr (synthesis) |
+| Setup at WC, 533 MHz, before placement, shipped build | 0 ps or more | +585.3 ps, no violating endpoint, worst path from the engine queue head to key_ready_o (13 cells) | make synth |
+| Hold at BC before placement, shipped build | 0 ps or more | -25.4 ps on 2,981 endpoints with ideal clocks, left to hold repair after clock tree synthesis | make synth |
+| Standard cells and macros, shipped build | none | 219,686 cells (29,973 um2), 2,688 fakeregfile_64x64 and 2 fakeram7_2048x39 (635,981 um2) | make synth |
+| Setup at WC / hold at BC before placement, whole top at the layout size | 0 ps or more | +619.7 ps / -31.6 ps on 7,808 endpoints (left to hold repair after clock tree synthesis) | make synth SIZE=layout |
+| Whole top at the layout size, cells and macros | none | 64,741 cells (9,214 um2), 64 fakeregfile_64x64, 1 fakeram7_2048x39 | make synth SIZE=layout |
 | Layout: clock tree synthesis, second attempt continued | no negative slack | no setup violation at WC; hold at BC met (+0.019 ps) after 6,047 hold buffers; every cell placed | make pnr (clock tree stage) |
 | Layout: routed nets, router DRC, setup at WC and hold at BC after routing | every net routed, no DRC violation, 0 ps or more | not reached: global routing was still clearing overflow (extra iteration 22 of 30 when this was written, about 100 minutes into the stage) | make pnr |
 | Gate-level reset from X, synthesized layout netlist | every control output known | passed, key_ready_o high 4 cycles after reset | make netlist (netlist-reset) |
-| Gate-level update test, synthesized layout netlist | passes | passed: 3,601 results checked against the model with latency 16, each key type hitting each bank in each mode (456 to 1,266 hits), a rule rewritten with a new action and deleted (524 action checks) | make netlist (netlist-update) |
+| Gate-level update test, synthesized layout netlist | passes | passed: 3,601 results checked against the model with latency 16, each key type hitting each bank in each mode (456 to 1,266 hits), a rule rewritten with a new action and deleted (524 action checks), 34 doorbells with W to B in 2 to 6 cycles | make netlist (netlist-update) |
 | CI wall time | about half an hour | 21.6 minutes (lint 39 s, elab 55 s, test 600 s, coverage 3 s, mutants 600 s, with the proofs beside them) on 8 cores shared with a layout run | .ci/run |
 
 The worst setup path of each stage of the shipped build at WC before
-placement, from the same `make synth` run, is given below. Cells counts the
-cells between the start and end pins. Timing is without wires and covers data
-pins of flops and macros and every output.
+placement, from the same `make synth` run (`timing_stages.rpt`), is given
+below. Cells counts the cells between the start and end pins. Timing is
+without wires and covers data pins of flops and macros and every output.
 
 | Stage boundary | Worst path | Slack (ps) | Cells |
 |----------------|------------|-----------:|------:|
-| K0 to K1 | key valid register to K1 key register enable | +1,508 | 5 |
-| K1 to K2 | checker compares into the hit registers | +1,311 | 10 |
-| K2 to K3 | engine queue head to the table write of the slot | +1,057 | 16 |
+| Inputs to K0 | engine queue head to the K0 key register enable | +981 | 16 |
+| K0 to K1 | key valid register to the K1 key register enable | +1,483 | 5 |
+| K1 to K2 | K1 source port to the checker hit registers | +1,336 | 9 |
+| K2 to K3 | engine queue head to the K3 action operation register | +907 | 16 |
 | K3 to T0 | bank write-mask register hold | +815 | 1 |
-| T0 to T1 | write-mask register to the register-file macros | +1,008 | - |
+| T0 to T1 | write-mask register to the register-file macros | +1,008 | 0 |
 | T1 to R1 | macro read data to the slice AND | +1,390 | 4 |
-| R1 to R2 | override row mask to the module vector | +1,218 | 12 |
-| R2 to P4 | priority encoder levels | +1,302 | 10 |
-| P4 to G | module results to the global index | +1,222 | 13 |
-| G to A1 | lookup context to the action memory address | +1,481 | - |
-| A1 to A2 | action index to the action read register | +1,266 | 10 |
-| Update engine | queue head to the readback stride counter | +860 | 19 |
-| Register block | AXI read address to read data | +758 | 11 |
-| Range bank | AXI write address to the shadow bounds | +695 | 14 |
-| Outputs | engine queue head to key_ready_o | +679 | 12 |
+| R1 to R2 | readback probe delay line to the readback tap | +1,052 | 16 |
+| R2 to P4 | search register to the priority encoder levels | +1,246 | 10 |
+| P4 to G | lookup context delay line to the global index | +1,225 | 12 |
+| G to A1 | lookup context to the action memory address | +1,438 | 4 |
+| A1 to A2 | action index to the action read register | +1,297 | 9 |
+| A2 to O | res_ready_i to the result buffer read pointer | +980 | 7 |
+| Context delay lines | K3 context to the R1 delay line | +1,430 | 1 |
+| Key front end | engine queue head to the credit counter | +979 | 16 |
+| Update engine | queue head to the readback stride counter | +773 | 20 |
+| Register block | AXI read address to read data | +767 | 11 |
+| Range bank | AXI write address to the shadow bounds | +649 | 13 |
+| Outputs | engine queue head to key_ready_o | +585 | 13 |
 
 ## Known issues
 

@@ -279,7 +279,30 @@ Sections refer to the interface specification.
         bank and row
    85   RB_DONE set in the cycle of its W1C       9.4       upd:irq_rb_race                           checked by the test
         clear
+   86   Keys accepted on edges w-2, w-1, w, b-1   8.2       upd:window_edges, upd:saturate,           KeyAtWMinus2_C, KeyAtWMinus1_C, KeyAtW_C,
+        and b of a doorbell, BREADY held low                upd:random_gaps, upd:soak                 KeyAtBMinus1_C, KeyAtB_C
    ===  ========================================  ========  ========================================  ============================================
+
+The window cover properties KeyAtWMinus2_C, KeyAtWMinus1_C, KeyAtW_C,
+KeyAtBMinus1_C and KeyAtB_C count a key accepted on that edge, where w and b
+are the edges of the W and B handshakes of a DOORBELL write (interface
+specification, Section 8.2). Apart from the reset they observe the key and
+AXI ports only. A doorbell counts when it is answered OKAY and its opcode is
+Write rule, Delete rule, Write action, Commit checkers or Set bank mode. A
+Read rule or a refused doorbell changes nothing that a lookup sees, and a
+DEFAULT_ACTION write has the window of Section 9.5, so neither counts.
+
+Test upd:window_edges rings 64 such doorbells under a saturating key stream,
+with keys aimed at the rule or checker being changed. In some of them BREADY
+stays low for up to 39 cycles after the later of the AW and W handshakes,
+and in some res_ready_i is low at random. The result of every
+key accepted from edge w-4 to b+2 is compared with the model states before
+and after the doorbell: the state before up to edge w-2, the state after from
+edge b, either in between, and never the state before once an earlier key has
+seen the state after. The test fails when fewer than 16 keys on any of the
+five edges have an outcome that depends on the doorbell, and when the number
+of results checked by the update scoreboard or the lookup scoreboard differs
+from the number taken at the result port.
 
 The cover properties ForcedBubble_C, CreditsExhausted_C, AwBeforeW_C,
 WBeforeAw_C, AwWTogether_C and DoorbellError_C sit in the RTL of the front end

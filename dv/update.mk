@@ -18,7 +18,8 @@ upd_SRCS   = -f rtl/macl.f $(UPD_TB) $(abspath $(UPD_C)) \
              -CFLAGS -I$(abspath sw) -CFLAGS -I$(abspath dv/model) $(BIND_SRCS)
 upd_FLAGS := dv/coverage/coverage_top.vlt --output-split-cfuncs 5000
 upd_DEPS  := $(UPD_TB) $(UPD_C) dv/model/macl_model.h sw/macl_regs.h \
-             dv/tb/update/macl_upd_regs_tests.svh
+             dv/tb/update/macl_upd_regs_tests.svh \
+             dv/tb/update/macl_upd_window_tests.svh
 
 # A netlist run compiles these sources, without the backdoor and the bound
 # checkers, with +define+MACL_NETLIST and the netlist's size as -G
@@ -33,6 +34,7 @@ UPD_TESTS := regmap:1 saturate:2 burst4:3 read_v6_write:4 mixed_catchall:5 \
              staging_race:22 mode_queued:23 bubbles:24 \
              action_rule:25 irq_clear_race:26 regsweep:27 axi_pace:28 \
              reset_axi:29 soak:30 read_other_row:31 mode_same:32 \
-             queue_edge:33 action_unwritten:34 read_queued:35 irq_rb_race:36
+             queue_edge:33 action_unwritten:34 read_queued:35 irq_rb_race:36 \
+             window_edges:48
 
 TESTS += $(addprefix upd:,$(UPD_TESTS))

@@ -24,16 +24,20 @@ module macl_cover
     input logic [RULE_IDX_W-1:0] res_index_i,
 
     // AXI ports
-    input logic       awvalid_i,
-    input logic       wvalid_i,
-    input logic       arvalid_i,
-    input logic       bvalid_i,
-    input logic       bready_i,
-    input logic [1:0] bresp_i,
-    input logic       rvalid_i,
-    input logic       rready_i,
-    input logic [1:0] rresp_i,
-    input logic       irq_i,
+    input logic                  awvalid_i,
+    input logic                  awready_i,
+    input logic [AXI_ADDR_W-1:0] awaddr_i,
+    input logic                  wvalid_i,
+    input logic                  wready_i,
+    input logic [AXI_DATA_W-1:0] wdata_i,
+    input logic                  arvalid_i,
+    input logic                  bvalid_i,
+    input logic                  bready_i,
+    input logic [           1:0] bresp_i,
+    input logic                  rvalid_i,
+    input logic                  rready_i,
+    input logic [           1:0] rresp_i,
+    input logic                  irq_i,
 
     // Front end and checkers
     input logic                                              forced_bubble_i,
@@ -501,6 +505,59 @@ module macl_cover
     readback_i.state == RB_BUSY);
 
   // --------------------------------------------------------------------------
+  // Keys at the edges of a doorbell visibility window
+  // --------------------------------------------------------------------------
+  // Only a DOORBELL write answered OKAY with an opcode from Write rule to Set
+  // bank mode counts. Read rule and refused doorbells change nothing that a
+  // lookup sees, and a DEFAULT_ACTION write has a window of its own.
+  logic       key_take;
+  logic       aw_take;
+  logic       w_take;
+  logic       b_take;
+  logic [1:0] key_before_q;
+  logic [2:0] key_near_w_q;
+  logic       aw_doorbell_q;
+  logic       w_changes_q;
+  logic       window_end;
+
+  assign key_take   = key_valid_i && key_ready_i;
+  assign aw_take    = awvalid_i && awready_i;
+  assign w_take     = wvalid_i && wready_i;
+  assign b_take     = bvalid_i && bready_i;
+  assign window_end = b_take && bresp_i == 2'b00 && aw_doorbell_q && w_changes_q;
+
+  // The B of one write and the AW or W of the next may share an edge, so
+  // window_end reads the registers before this edge updates them.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      key_before_q  <= '0;
+      key_near_w_q  <= '0;
+      aw_doorbell_q <= 1'b0;
+      w_changes_q   <= 1'b0;
+    end else begin
+      key_before_q <= {key_before_q[0], key_take};
+      if (aw_take) aw_doorbell_q <= awaddr_i == 12'h024;
+      if (w_take) begin
+        key_near_w_q <= {key_before_q, key_take};
+        w_changes_q  <= wdata_i[27:24] inside {
+          OP_WRITE_RULE, OP_DELETE_RULE, OP_WRITE_ACTION, OP_COMMIT_CHECKERS, OP_SET_BANK_MODE
+        };
+      end
+    end
+  end
+
+  KeyAtWMinus2_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) window_end && key_near_w_q[2]);
+  KeyAtWMinus1_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) window_end && key_near_w_q[1]);
+  KeyAtW_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) window_end && key_near_w_q[0]);
+  KeyAtBMinus1_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) window_end && key_before_q[0]);
+  KeyAtB_C :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) window_end && key_take);
+
+  // --------------------------------------------------------------------------
   // Bank switch while the other bank serves
   // --------------------------------------------------------------------------
   logic       switch_bank;
@@ -663,7 +720,11 @@ bind macl_top macl_cover #(
     .res_hit_i(res_hit_o),
     .res_index_i(res_index_o),
     .awvalid_i(s_axi_awvalid_i),
+    .awready_i(s_axi_awready_o),
+    .awaddr_i(s_axi_awaddr_i),
     .wvalid_i(s_axi_wvalid_i),
+    .wready_i(s_axi_wready_o),
+    .wdata_i(s_axi_wdata_i),
     .arvalid_i(s_axi_arvalid_i),
     .bvalid_i(s_axi_bvalid_o),
     .bready_i(s_axi_bready_i),

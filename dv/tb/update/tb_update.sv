@@ -3963,6 +3963,9 @@ module tb_update #(
   // Register, AXI and reset tests
   `include "dv/tb/update/macl_upd_regs_tests.svh"
 
+  // Visibility window tests
+  `include "dv/tb/update/macl_upd_window_tests.svh"
+
   // ==========================================================================
   // Dispatcher
   // ==========================================================================
@@ -4014,6 +4017,7 @@ module tb_update #(
       "action_unwritten": test_action_unwritten();
       "read_queued":      test_read_queued();
       "irq_rb_race":      test_irq_rb_race();
+      "window_edges":     test_window_edges();
       default:            run_regs_test(test_name);
     endcase
     finish_test();

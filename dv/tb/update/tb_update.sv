@@ -3966,6 +3966,9 @@ module tb_update #(
   // Write-back and refusal bounds
   `include "dv/tb/update/macl_upd_drain_tests.svh"
 
+  // Visibility window tests
+  `include "dv/tb/update/macl_upd_window_tests.svh"
+
   // ==========================================================================
   // Dispatcher
   // ==========================================================================
@@ -4018,6 +4021,7 @@ module tb_update #(
       "read_queued":      test_read_queued();
       "irq_rb_race":      test_irq_rb_race();
       "queue_drain":      test_queue_drain();
+      "window_edges":     test_window_edges();
       default:            run_regs_test(test_name);
     endcase
     finish_test();

@@ -105,6 +105,8 @@ row says otherwise.
 | Throughput under that update load | at least 15 keys per 16 cycles | 15.015 keys per 16 cycles (6,569 keys in 7,000 cycles), at least 15 in every 16-cycle window | make test (upd:saturate, top:throughput) |
 | Latency of keys accepted after a result stall | exactly 16 cycles | 16 for every key accepted after each of four stalls of 135 to 190 cycles (282 keys each) | make test (top:stall) |
 | Doorbell to commit (W to B handshake, four doorbells back to back) | within 300 cycles | 2 to 6 cycles in IPv4 and IPv6 banks; the fourth write-back ends 972 to 974 cycles after its doorbell | make test (upd:burst4) |
+| Write-back of one entry after it reaches the head of the queue, saturating keys, readback sharing slots | at most 275 cycles (Write rule) and 35 cycles (other commands), interface specification Section 8.3 | 272 cycles for 30 Write rules, 32 cycles for 6 other commands; a full queue of four Write rules empty 1,090 cycles after its last doorbell (bound 1,100) | make test (upd:queue_drain) |
+| QUEUE_FULL refusal with software retrying at once | at most 275 cycles plus one retry | 267 cycles from the first refused W to the accepted W (89 refusals), retries 3 cycles apart | make test (upd:queue_drain) |
 | Tests | every test passes | 156 of 156 on the CI test list, 0 known failures | make test |
 | Line coverage of `rtl/` | 90 % per unit | 100 % in every unit (889 of 889 lines) after the exclusions | make coverage |
 | Branch coverage of `rtl/` | 90 % per unit | 100 % in every unit (276 of 276 branches), same run | make coverage |

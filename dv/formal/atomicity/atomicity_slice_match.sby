@@ -1,0 +1,20 @@
+# ============================================================================
+# atomicity_slice_match.sby
+# Match bit of the watched rule by k-induction
+# ============================================================================
+
+[options]
+mode prove
+depth 6
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D MACL_NO_ASSERT -f rtl/macl.f macl_atomicity_slice_fv.sv --top macl_atomicity_slice_fv -G RulesPerModule=2 -G V4Strides=3 -G V6Strides=6 -G BubbleSpacing=4 -G QueueDepth=4 -G CheckAction=0 -G CheckResolve=0
+prep -top macl_atomicity_slice_fv
+chformal -cover -remove
+
+[files]
+rtl rtl
+dv/formal/atomicity/macl_atomicity_slice_fv.sv

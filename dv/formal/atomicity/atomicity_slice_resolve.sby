@@ -11,7 +11,7 @@ depth 16
 smtbmc yices
 
 [script]
-read_slang -D MACL_NO_ASSERT -f rtl/macl.f macl_atomicity_slice_fv.sv --top macl_atomicity_slice_fv -G RulesPerModule=2 -G V4Strides=3 -G V6Strides=6 -G BubbleSpacing=4 -G QueueDepth=4 -G CheckMatch=0 -G CheckAction=0
+read_slang -D MACL_NO_ASSERT -f rtl/macl.f macl_atomicity_slice_fv.sv --top macl_atomicity_slice_fv -G RulesPerModule=2 -G V4Strides=3 -G V6Strides=6 -G BubbleSpacing=4 -G QueueDepth=4 -G CheckMatch=0 -G CheckAction=0 -G CheckMatchPipe=0 -G CheckActionPipe=0
 prep -top macl_atomicity_slice_fv
 flatten
 # The table read data is left free, so the resolver is proved for any

@@ -14,6 +14,8 @@ module macl_atomicity_slice_fv
     parameter int unsigned QueueDepth     = 4,
     parameter bit          CheckMatch     = 1'b1,
     parameter bit          CheckAction    = 1'b1,
+    parameter bit          CheckMatchPipe = 1'b1,
+    parameter bit          CheckActionPipe = 1'b1,
     parameter bit          CheckResolve   = 1'b1
 ) (
     input logic clk_i,
@@ -79,6 +81,10 @@ module macl_atomicity_slice_fv
     logic                          expect_hit;
     macl_action_t                  expect_action;
     logic                          written_back;
+    logic                          table_hit;
+    macl_action_t                  table_action;
+    logic                          snap_hit;
+    macl_action_t                  snap_action;
     logic                          delete_raced;
     logic                          action_raced;
     logic [NumRules-1:0]           cand;
@@ -355,6 +361,10 @@ module macl_atomicity_slice_fv
   macl_act_op_t         [ActDelay-1:0]                   act_op_delay;
   macl_action_t         [NumRules-1:0]                   action_ram;
   macl_ovr_idx_t        [QueueDepth-1:0]                 cand_k3;
+  macl_ovr_idx_t        [QueueDepth-1:0]                 mask_k3;
+  macl_ovr_act_t        [QueueDepth-1:0]                 act_k3;
+  logic                 [NUM_BANKS-1:0]                  flush_k3;
+  macl_ctx_t                                             ctx_k3;
   macl_ovr_act_t        [QueueDepth-1:0]                 ovr_act_a1;
   logic [NUM_BANKS-1:0][MODULES_PER_BANK-1:0][RulesPerModule-1:0] module_bits;
   logic                 [AXI_DATA_W-1:0]                 stage_src_value;
@@ -391,6 +401,10 @@ module macl_atomicity_slice_fv
   assign act_op_k3       = u_dut.u_update_engine.act_op_k3_q;
   assign act_op_delay    = u_dut.u_update_engine.u_act_op_delay.stage_q;
   assign cand_k3         = u_dut.u_update_engine.u_override.cand_k3_q;
+  assign mask_k3         = u_dut.u_update_engine.u_override.mask_k3_q;
+  assign act_k3          = u_dut.u_update_engine.u_override.act_k3_q;
+  assign flush_k3        = u_dut.u_update_engine.u_override.flush_k3_q;
+  assign ctx_k3          = u_dut.u_frontend.ctx_q;
   assign ovr_act_a1      = u_dut.ovr_act_a1;
   assign stage_src_value = u_dut.u_csr.stage_q[0];
   assign stage_src_mask  = u_dut.u_csr.stage_q[4];
@@ -527,12 +541,62 @@ module macl_atomicity_slice_fv
     end
   end
 
+  // Lookup valid bits at the stages of the action access delay line
+  logic [ActDelay-1:0] slot_ctx_valid;
+
+  always_comb begin
+    for (int stage = 0; stage < STAGE_R1 - STAGE_K3; stage++) begin
+      slot_ctx_valid[stage] = u_dut.u_frontend.u_ctx_delay_r1.stage_q[stage][$bits(macl_ctx_t)-1];
+    end
+    for (int stage = 0; stage < STAGE_P4 - STAGE_R1; stage++) begin
+      slot_ctx_valid[STAGE_R1-STAGE_K3+stage] = u_dut.u_frontend.u_ctx_delay_p4.stage_q[stage][$bits(macl_ctx_t)-1];
+    end
+    slot_ctx_valid[ActDelay-1] = u_dut.u_resolver.ctx_g_q.valid;
+  end
+
+  // Effective column of the watched rule, pending writes applied
+  logic [NumTables-1:0][Words-1:0] column;
+  logic                            column_valid;
+  macl_action_t                    action_word;
+
+  always_comb begin
+    for (int t = 0; t < NumTables; t++) begin
+      for (int w = 0; w < Words; w++) begin
+        column[t][w] = table_mem[watch_bank][t][w][watch_row];
+        if (table_wen[watch_bank][t] && table_wmask[watch_bank][watch_row] &&
+            table_addr[watch_bank][t] == WORD_W'(w)) begin
+          column[t][w] = table_wbit[watch_bank][t];
+        end
+        if (tbl_wr[watch_bank].valid && tbl_wr[watch_bank].table_en[t] &&
+            (tbl_wr[watch_bank].all_columns || tbl_wr[watch_bank].column[0] == watch_row) &&
+            ((t < V6Strides) ? tbl_wr[watch_bank].stride_word : tbl_wr[watch_bank].valid_word) ==
+            WORD_W'(w)) begin
+          column[t][w] = tbl_wr[watch_bank].table_bit[t];
+        end
+      end
+    end
+    column_valid = column[V6Strides + watch_module][0];
+
+    action_word = action_ram[watch_q];
+    for (int stage = ActDelay - 1; stage >= 0; stage--) begin
+      if (act_op_delay[stage].write && act_op_delay[stage].index[RuleW-1:0] == watch_q) begin
+        action_word = act_op_delay[stage].data;
+      end
+    end
+    if (act_op_k3.write && act_op_k3.index[RuleW-1:0] == watch_q) begin
+      action_word = act_op_k3.data;
+    end
+  end
+
   // ==========================================================================
   // Lookups in flight
   // ==========================================================================
   logic                                  accept;
   lookup_t      [PipeDepth-1:0]          look_q;
   lookup_t                               look_k2;
+  logic                                  table_hit_k2;
+  logic                                  snap_hit;
+  macl_action_t                          snap_action;
   logic         [NumRules-1:0]           cand_now;
   logic         [NumRules-1:0]           carried_now;
   pattern_t                              strides_k2;
@@ -562,6 +626,42 @@ module macl_atomicity_slice_fv
         pattern_hit(strides_k2, shadow_q.rule.value, shadow_q.rule.mask);
     look_k2.expect_action = shadow_q.rule.action;
     look_k2.written_back  = written_back_q && !any_watch_match && !any_watch_action;
+    look_k2.table_hit     = table_hit_k2;
+    look_k2.table_action  = action_word;
+  end
+
+  // Table bit that the key reads in T1 for the watched rule, from the
+  // effective column and the bank mode of the K2 cycle
+  always_comb begin
+    int t;
+    table_hit_k2 = column_valid && !(bank_mode[watch_bank] == MODE_IPV6 && watch_module);
+    for (int s = 0; s < V6Strides; s++) begin
+      if (bank_mode[watch_bank] == MODE_IPV6 || s < V4Strides) begin
+        t = (bank_mode[watch_bank] == MODE_IPV6) ? s : int'(watch_module) * V4Strides + s;
+        if (!column[t][strides_k2[s*STRIDE_W+:STRIDE_W]]) table_hit_k2 = 1'b0;
+      end
+    end
+  end
+
+  // Outcome that the K3 snapshot predicts for the watched rule
+  always_comb begin
+    logic         masked;
+    logic         act_any;
+    macl_action_t act_word;
+    masked   = 1'b0;
+    act_any  = 1'b0;
+    act_word = '0;
+    for (int e = 0; e < QueueDepth; e++) begin
+      if (mask_k3[e].valid && mask_k3[e].index == 12'(watch_q)) masked = 1'b1;
+      if (act_k3[e].valid && act_k3[e].index == 12'(watch_q)) begin
+        act_any  = 1'b1;
+        act_word = act_word | act_k3[e].action;
+      end
+    end
+    snap_hit    = cand_now[watch_q] ||
+                  (ctx_k3.search[watch_bank] && !flush_k3[watch_bank] && !masked &&
+                   look_q[STAGE_K3].table_hit);
+    snap_action = act_any ? act_word : look_q[STAGE_K3].table_action;
   end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
@@ -583,6 +683,8 @@ module macl_atomicity_slice_fv
       look_q[STAGE_K3+1].action_raced <= !look_q[STAGE_K3].prior.rule.valid && !model_q.rule.valid &&
           look_q[STAGE_K3].prior.rule.action != model_q.rule.action;
       look_q[STAGE_K3+1].cand <= cand_now;
+      look_q[STAGE_K3+1].snap_hit <= snap_hit;
+      look_q[STAGE_K3+1].snap_action <= snap_action;
       look_q[STAGE_R2+1].carried <= carried_now | look_q[STAGE_R2].cand;
       look_q[STAGE_G+1].ram_word <= action_ram[watch_q];
       for (int rule = 0; rule < NumRules; rule++) begin
@@ -618,19 +720,38 @@ module macl_atomicity_slice_fv
   assign watch_action = ovr_any ? ovr_word : look_q[STAGE_A1].ram_word;
 
   // The action is checked for every key of the rule's mode, hit or not.
+  // Each property is split at the K3 snapshot. The snapshot is compared
+  // with the shadow in K3, and the pipeline from the snapshot to R2 and A1
+  // is compared with the snapshot, so each half needs a short induction.
   if (CheckMatch) begin : g_check_match
     always_ff @(posedge clk_i) begin
-      if (rst_n && look_q[STAGE_R2].valid) begin
-        rule_match : assert (watch_carried == look_q[STAGE_R2].expect_hit);
+      if (rst_n && look_q[STAGE_K3].valid) begin
+        rule_match : assert (snap_hit == look_q[STAGE_K3].expect_hit);
       end
     end
   end
 
   if (CheckAction) begin : g_check_action
     always_ff @(posedge clk_i) begin
-      if (rst_n && look_q[STAGE_A1].valid && look_q[STAGE_A1].seen.rule.valid &&
-          look_q[STAGE_A1].seen.rule.mode == look_q[STAGE_A1].ktype) begin
-        rule_action : assert (watch_action == look_q[STAGE_A1].expect_action);
+      if (rst_n && look_q[STAGE_K3].valid && look_q[STAGE_K3].seen.rule.valid &&
+          look_q[STAGE_K3].seen.rule.mode == look_q[STAGE_K3].ktype) begin
+        rule_action : assert (snap_action == look_q[STAGE_K3].expect_action);
+      end
+    end
+  end
+
+  if (CheckMatchPipe) begin : g_check_match_pipe
+    always_ff @(posedge clk_i) begin
+      if (rst_n && look_q[STAGE_R2].valid) begin
+        match_pipeline : assert (watch_carried == look_q[STAGE_R2].snap_hit);
+      end
+    end
+  end
+
+  if (CheckActionPipe) begin : g_check_action_pipe
+    always_ff @(posedge clk_i) begin
+      if (rst_n && look_q[STAGE_A1].valid) begin
+        action_pipeline : assert (watch_action == look_q[STAGE_A1].snap_action);
       end
     end
   end
@@ -728,53 +849,6 @@ module macl_atomicity_slice_fv
   // ==========================================================================
   // Induction invariants
   // ==========================================================================
-  // Lookup valid bits at the stages of the action access delay line
-  logic [ActDelay-1:0] slot_ctx_valid;
-
-  always_comb begin
-    for (int stage = 0; stage < STAGE_R1 - STAGE_K3; stage++) begin
-      slot_ctx_valid[stage] = u_dut.u_frontend.u_ctx_delay_r1.stage_q[stage][$bits(macl_ctx_t)-1];
-    end
-    for (int stage = 0; stage < STAGE_P4 - STAGE_R1; stage++) begin
-      slot_ctx_valid[STAGE_R1-STAGE_K3+stage] = u_dut.u_frontend.u_ctx_delay_p4.stage_q[stage][$bits(macl_ctx_t)-1];
-    end
-    slot_ctx_valid[ActDelay-1] = u_dut.u_resolver.ctx_g_q.valid;
-  end
-
-  // Effective column of the watched rule, pending writes applied
-  logic [NumTables-1:0][Words-1:0] column;
-  logic                            column_valid;
-  macl_action_t                    action_word;
-
-  always_comb begin
-    for (int t = 0; t < NumTables; t++) begin
-      for (int w = 0; w < Words; w++) begin
-        column[t][w] = table_mem[watch_bank][t][w][watch_row];
-        if (table_wen[watch_bank][t] && table_wmask[watch_bank][watch_row] &&
-            table_addr[watch_bank][t] == WORD_W'(w)) begin
-          column[t][w] = table_wbit[watch_bank][t];
-        end
-        if (tbl_wr[watch_bank].valid && tbl_wr[watch_bank].table_en[t] &&
-            (tbl_wr[watch_bank].all_columns || tbl_wr[watch_bank].column[0] == watch_row) &&
-            ((t < V6Strides) ? tbl_wr[watch_bank].stride_word : tbl_wr[watch_bank].valid_word) ==
-            WORD_W'(w)) begin
-          column[t][w] = tbl_wr[watch_bank].table_bit[t];
-        end
-      end
-    end
-    column_valid = column[V6Strides + watch_module][0];
-
-    action_word = action_ram[watch_q];
-    for (int stage = ActDelay - 1; stage >= 0; stage--) begin
-      if (act_op_delay[stage].write && act_op_delay[stage].index[RuleW-1:0] == watch_q) begin
-        action_word = act_op_delay[stage].data;
-      end
-    end
-    if (act_op_k3.write && act_op_k3.index[RuleW-1:0] == watch_q) begin
-      action_word = act_op_k3.data;
-    end
-  end
-
   // Column of a pattern compiled for a mode, over every used table and word
   function automatic logic column_holds(input logic [NumTables-1:0][Words-1:0] col,
                                         input macl_mode_e mode, input logic module_sel,
@@ -825,21 +899,9 @@ module macl_atomicity_slice_fv
         // queue shape
         inv_level : assert (32'(level) == $countones(occupied) && level <= 3'(QueueDepth) &&
                             tail == head + 2'(level));
-        inv_readback_idle : assert (u_dut.readback.state != RB_BUSY);
+        inv_readback_idle : assert (u_dut.readback.state != RB_BUSY && !u_dut.probe_k3.valid &&
+                                    !u_dut.probe_r1.valid);
 
-        // slot operations ride in cycles without a lookup at the same stage
-        inv_slot_k3 : assert (!u_dut.u_frontend.ctx_q.valid ||
-                              (!act_op_k3.write && !tbl_wr[0].valid && !tbl_wr[1].valid));
-        for (int stage = 0; stage < ActDelay; stage++) begin
-          if (act_op_delay[stage].write) begin
-            assert (!slot_ctx_valid[stage]);
-          end
-        end
-        for (int bank = 0; bank < NUM_BANKS; bank++) begin
-          if (table_wen[bank] != '0) begin
-            assert (!slot_ctx_valid[0]);
-          end
-        end
         inv_default_action : assert (u_dut.default_action == '0);
 
         // command generator
@@ -852,19 +914,6 @@ module macl_atomicity_slice_fv
                                wdata_q[31:28] == '0 && wdata_q[23:21] == '0 &&
                                wdata_q[19:17] == '0 && wdata_q[15:4] == '0)));
 
-        // keys ahead of K3 against the front-end registers
-        inv_key_k0 : assert (look_q[0].valid == u_dut.u_frontend.k0_valid_q &&
-                             (!look_q[0].valid ||
-                              (look_q[0].ktype == u_dut.u_frontend.k0_type_q &&
-                               look_q[0].src == u_dut.u_frontend.k0_src_q[23:0])));
-        inv_key_k1 : assert (look_q[1].valid == u_dut.u_frontend.k1_valid_q &&
-                             (!look_q[1].valid ||
-                              (look_q[1].ktype == u_dut.u_frontend.k1_type_q &&
-                               look_q[1].src == u_dut.u_frontend.k1_src_q[23:0])));
-        inv_key_k2 : assert (look_q[2].valid == u_dut.u_frontend.k2_valid_q &&
-                             (!look_q[2].valid ||
-                              (look_q[2].ktype == u_dut.u_frontend.k2_type_q &&
-                               look_q[2].src == u_dut.u_frontend.k2_src_q[23:0])));
 
         // write channel against the command generator
         inv_aw_with_w : assert (awvalid_q == wvalid_q && awready == wready &&
@@ -884,6 +933,47 @@ module macl_atomicity_slice_fv
                                (db_open_q == (u_dut.u_csr.db_pending_q || db_taken_q)) &&
                                (db_commit_q -> db_taken_q));
         inv_b_resp : assert (!bvalid || bresp == ((db_open_q && !db_commit_q) ? 2'b10 : 2'b00));
+      end
+    end
+  end
+
+  // Slot operations and keys ahead of K3, for every proof
+  if (CheckMatch || CheckAction || CheckMatchPipe || CheckActionPipe || CheckResolve) begin : g_inv_slot
+    always_ff @(posedge clk_i) begin
+      if (rst_n) begin
+          // slot operations ride in cycles without a lookup at the same stage
+        inv_slot_k3 : assert (!ctx_k3.valid ||
+                              (!act_op_k3.write && !tbl_wr[0].valid && !tbl_wr[1].valid &&
+                               !u_dut.probe_k3.valid));
+        inv_probe_alone : assert (!u_dut.probe_k3.valid || (!tbl_wr[0].valid && !tbl_wr[1].valid));
+        for (int stage = 0; stage < ActDelay; stage++) begin
+          if (act_op_delay[stage].write) begin
+            assert (!slot_ctx_valid[stage]);
+          end
+        end
+        for (int bank = 0; bank < NUM_BANKS; bank++) begin
+          if (table_wen[bank] != '0) begin
+            assert (!slot_ctx_valid[0]);
+          end
+        end
+
+        // no key passes intake before initialization ends
+        inv_init_keys : assert (init_done || (!look_q[0].valid && !look_q[1].valid &&
+                                              !look_q[2].valid && !u_dut.u_frontend.ctx_q.valid));
+
+        // keys ahead of K3 against the front-end registers
+        inv_key_k0 : assert (look_q[0].valid == u_dut.u_frontend.k0_valid_q &&
+                             (!look_q[0].valid ||
+                              (look_q[0].ktype == u_dut.u_frontend.k0_type_q &&
+                               look_q[0].src == u_dut.u_frontend.k0_src_q[23:0])));
+        inv_key_k1 : assert (look_q[1].valid == u_dut.u_frontend.k1_valid_q &&
+                             (!look_q[1].valid ||
+                              (look_q[1].ktype == u_dut.u_frontend.k1_type_q &&
+                               look_q[1].src == u_dut.u_frontend.k1_src_q[23:0])));
+        inv_key_k2 : assert (look_q[2].valid == u_dut.u_frontend.k2_valid_q &&
+                             (!look_q[2].valid ||
+                              (look_q[2].ktype == u_dut.u_frontend.k2_type_q &&
+                               look_q[2].src == u_dut.u_frontend.k2_src_q[23:0])));
       end
     end
   end

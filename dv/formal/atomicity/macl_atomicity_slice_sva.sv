@@ -300,6 +300,11 @@ module macl_atomicity_slice_sva
 
   `MACL_ASSERT(SliceRuleMode_A, match_known_q && valid_q |-> mode_q == bank_mode_i[WatchBank])
 
+  for (genvar e = 0; e < QueueDepth; e++) begin : g_index
+    `MACL_ASSERT(SliceEntryIndex_A,
+                 occupied_i[e] && !mode_op[e] |-> 32'(entry_i[e].index) < NumRules)
+  end
+
   // ==========================================================================
   // Tables and action memory of the watched rule
   // ==========================================================================
@@ -397,6 +402,36 @@ module macl_atomicity_slice_sva
   `MACL_ASSERT(SliceTableColumns_A,
                settled_match && valid_q |-> column_holds(column, mode_q, value_q, mask_q, Words))
   `MACL_ASSERT(SliceTableAction_A, settled_action |-> action_word == action_q)
+
+  // ==========================================================================
+  // Slot operations
+  // ==========================================================================
+  // Table writes, probes and action writes share the stage of a lookup only
+  // in cycles without one. The action delay line is compared stage by stage
+  // with the context delay lines.
+  logic [ActDelay-1:0] slot_ctx_valid;
+
+  for (genvar stage = 0; stage < STAGE_R1 - STAGE_K3; stage++) begin : g_ctx_r1
+    assign slot_ctx_valid[stage] = u_frontend.u_ctx_delay_r1.stage_q[stage][$bits(macl_ctx_t)-1];
+  end
+  for (genvar stage = 0; stage < STAGE_P4 - STAGE_R1; stage++) begin : g_ctx_p4
+    assign slot_ctx_valid[STAGE_R1-STAGE_K3+stage] =
+        u_frontend.u_ctx_delay_p4.stage_q[stage][$bits(macl_ctx_t)-1];
+  end
+  assign slot_ctx_valid[ActDelay-1] = u_resolver.ctx_g_q.valid;
+
+  `MACL_ASSERT(SliceSlotK3_A,
+               u_frontend.ctx_q.valid |-> !act_op_k3_i.write && !u_update_engine.probe_k3_o.valid &&
+               !u_update_engine.tbl_wr_k3_o[0].valid && !u_update_engine.tbl_wr_k3_o[1].valid)
+  `MACL_ASSERT(SliceProbeAlone_A,
+               u_update_engine.probe_k3_o.valid |->
+               !u_update_engine.tbl_wr_k3_o[0].valid && !u_update_engine.tbl_wr_k3_o[1].valid)
+  for (genvar stage = 0; stage < ActDelay; stage++) begin : g_act_slot
+    `MACL_ASSERT(SliceActSlot_A, act_op_delay[stage].write |-> !slot_ctx_valid[stage])
+  end
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_wen_slot
+    `MACL_ASSERT(SliceWriteSlot_A, g_bank[bank].u_stride_bank.wen_q != '0 |-> !slot_ctx_valid[0])
+  end
 
   // ==========================================================================
   // Lookups

@@ -499,6 +499,13 @@ module macl_atomicity_slice_sva
 
   `MACL_ASSERT(SliceRuleMatch_A,
                look_q[STAGE_R2].valid && look_q[STAGE_R2].known |-> carried == look_q[STAGE_R2].hit)
+  `MACL_COVER(SliceMatchChecked_C, look_q[STAGE_R2].valid && look_q[STAGE_R2].known)
+  `MACL_COVER(SliceHitChecked_C, look_q[STAGE_R2].valid && look_q[STAGE_R2].known &&
+                                 look_q[STAGE_R2].hit)
+  `MACL_COVER(SliceActionChecked_C, look_q[STAGE_A1].valid && look_q[STAGE_A1].action_known &&
+                                    look_q[STAGE_A1].applies)
+  `MACL_COVER(SliceColumnsChecked_C, settled_match && valid_q)
+
   `MACL_ASSERT(SliceRuleAction_A,
                look_q[STAGE_A1].valid && look_q[STAGE_A1].action_known &&
                look_q[STAGE_A1].applies |->

@@ -7,16 +7,16 @@ module macl_atomicity_slice_fv
   import macl_pkg::*;
   import macl_update_pkg::*;
 #(
-    parameter int unsigned RulesPerModule = 2,
-    parameter int unsigned V4Strides      = 3,
-    parameter int unsigned V6Strides      = 6,
-    parameter int unsigned BubbleSpacing  = 4,
-    parameter int unsigned QueueDepth     = 4,
-    parameter bit          CheckMatch     = 1'b1,
-    parameter bit          CheckAction    = 1'b1,
-    parameter bit          CheckMatchPipe = 1'b1,
+    parameter int unsigned RulesPerModule  = 2,
+    parameter int unsigned V4Strides       = 3,
+    parameter int unsigned V6Strides       = 6,
+    parameter int unsigned BubbleSpacing   = 4,
+    parameter int unsigned QueueDepth      = 4,
+    parameter bit          CheckMatch      = 1'b1,
+    parameter bit          CheckAction     = 1'b1,
+    parameter bit          CheckMatchPipe  = 1'b1,
     parameter bit          CheckActionPipe = 1'b1,
-    parameter bit          CheckResolve   = 1'b1
+    parameter bit          CheckResolve    = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -73,24 +73,24 @@ module macl_atomicity_slice_fv
 
   // Lookup in flight, indexed by edges since its acceptance
   typedef struct packed {
-    logic                          valid;
-    macl_mode_e                    ktype;
-    logic [23:0]                   src;
-    slice_state_t                  prior;
-    slice_state_t                  seen;
-    logic                          expect_hit;
-    macl_action_t                  expect_action;
-    logic                          written_back;
-    logic                          table_hit;
-    macl_action_t                  table_action;
-    logic                          snap_hit;
-    macl_action_t                  snap_action;
-    logic                          delete_raced;
-    logic                          action_raced;
-    logic [NumRules-1:0]           cand;
-    logic [NumRules-1:0]           carried;
-    macl_action_t                  ram_word;
-    macl_action_t [NumRules-1:0]   ram;
+    logic                        valid;
+    macl_mode_e                  ktype;
+    logic [23:0]                 src;
+    slice_state_t                prior;
+    slice_state_t                seen;
+    logic                        expect_hit;
+    macl_action_t                expect_action;
+    logic                        written_back;
+    logic                        table_hit;
+    macl_action_t                table_action;
+    logic                        snap_hit;
+    macl_action_t                snap_action;
+    logic                        delete_raced;
+    logic                        action_raced;
+    logic [NumRules-1:0]         cand;
+    logic [NumRules-1:0]         carried;
+    macl_action_t                ram_word;
+    macl_action_t [NumRules-1:0] ram;
   } lookup_t;
 
   // ==========================================================================
@@ -119,17 +119,17 @@ module macl_atomicity_slice_fv
   endfunction
 
   // Effect of one accepted doorbell on the watched rule and the bank modes
-  function automatic slice_state_t apply_command(
-      input slice_state_t state, input staging_t staging, input logic [AXI_DATA_W-1:0] doorbell,
-      input logic [RuleW-1:0] watch);
-    slice_state_t         next;
-    macl_opcode_e         opcode;
-    logic         [11:0]  index;
-    logic                 bank;
-    macl_mode_e           mode;
-    macl_mode_e           rule_mode;
-    logic                 names_watch;
-    pattern_t             keep;
+  function automatic slice_state_t apply_command(input slice_state_t state, input staging_t staging,
+                                                 input logic [AXI_DATA_W-1:0] doorbell,
+                                                 input logic [RuleW-1:0] watch);
+    slice_state_t        next;
+    macl_opcode_e        opcode;
+    logic         [11:0] index;
+    logic                bank;
+    macl_mode_e          mode;
+    macl_mode_e          rule_mode;
+    logic                names_watch;
+    pattern_t            keep;
 
     next        = state;
     opcode      = macl_opcode_e'(doorbell[27:24]);
@@ -285,9 +285,9 @@ module macl_atomicity_slice_fv
   // ==========================================================================
   // Design
   // ==========================================================================
-  logic                  key_ready;
-  logic [     KEY_W-1:0] key_data;
-  logic                  res_valid;
+  logic             key_ready;
+  logic [KEY_W-1:0] key_data;
+  logic             res_valid;
 
   assign key_data = KEY_W'(key_src_i);
 
@@ -339,46 +339,46 @@ module macl_atomicity_slice_fv
   // ==========================================================================
   // Observed design state
   // ==========================================================================
-  logic                                                  rst_n;
-  logic                                                  init_done;
-  logic                                                  commit;
-  logic                                                  cmd_take;
-  macl_entry_t          [QueueDepth-1:0]                 entry;
-  logic                 [QueueDepth-1:0][PatternW-1:0]   entry_value;
-  logic                 [QueueDepth-1:0][PatternW-1:0]   entry_mask;
-  logic                 [QueueDepth-1:0]                 occupied;
-  logic                 [QueueDepth-1:0]                 void_entry;
-  logic                 [QueueDepth-1:0]                 match_shadow;
-  logic                 [QueueDepth-1:0]                 action_shadow;
-  logic                 [1:0]                            head;
-  logic                 [1:0]                            tail;
-  logic                 [2:0]                            level;
-  macl_mode_e           [NUM_BANKS-1:0]                  bank_mode;
-  macl_init_e                                            init_state;
-  logic                 [STRIDE_W-1:0]                   wb_word;
-  macl_tbl_wr_t         [NUM_BANKS-1:0]                  tbl_wr;
-  macl_act_op_t                                          act_op_k3;
-  macl_act_op_t         [ActDelay-1:0]                   act_op_delay;
-  macl_action_t         [NumRules-1:0]                   action_ram;
-  macl_ovr_idx_t        [QueueDepth-1:0]                 cand_k3;
-  macl_ovr_idx_t        [QueueDepth-1:0]                 mask_k3;
-  macl_ovr_act_t        [QueueDepth-1:0]                 act_k3;
-  logic                 [NUM_BANKS-1:0]                  flush_k3;
-  macl_ctx_t                                             ctx_k3;
-  macl_ovr_act_t        [QueueDepth-1:0]                 ovr_act_a1;
+  logic rst_n;
+  logic init_done;
+  logic commit;
+  logic cmd_take;
+  macl_entry_t [QueueDepth-1:0] entry;
+  logic [QueueDepth-1:0][PatternW-1:0] entry_value;
+  logic [QueueDepth-1:0][PatternW-1:0] entry_mask;
+  logic [QueueDepth-1:0] occupied;
+  logic [QueueDepth-1:0] void_entry;
+  logic [QueueDepth-1:0] match_shadow;
+  logic [QueueDepth-1:0] action_shadow;
+  logic [1:0] head;
+  logic [1:0] tail;
+  logic [2:0] level;
+  macl_mode_e [NUM_BANKS-1:0] bank_mode;
+  macl_init_e init_state;
+  logic [STRIDE_W-1:0] wb_word;
+  macl_tbl_wr_t [NUM_BANKS-1:0] tbl_wr;
+  macl_act_op_t act_op_k3;
+  macl_act_op_t [ActDelay-1:0] act_op_delay;
+  macl_action_t [NumRules-1:0] action_ram;
+  macl_ovr_idx_t [QueueDepth-1:0] cand_k3;
+  macl_ovr_idx_t [QueueDepth-1:0] mask_k3;
+  macl_ovr_act_t [QueueDepth-1:0] act_k3;
+  logic [NUM_BANKS-1:0] flush_k3;
+  macl_ctx_t ctx_k3;
+  macl_ovr_act_t [QueueDepth-1:0] ovr_act_a1;
   logic [NUM_BANKS-1:0][MODULES_PER_BANK-1:0][RulesPerModule-1:0] module_bits;
-  logic                 [AXI_DATA_W-1:0]                 stage_src_value;
-  logic                 [AXI_DATA_W-1:0]                 stage_src_mask;
-  macl_action_t                                          stage_action;
-  logic                                                  push;
-  macl_result_t                                          pushed;
+  logic [AXI_DATA_W-1:0] stage_src_value;
+  logic [AXI_DATA_W-1:0] stage_src_mask;
+  macl_action_t stage_action;
+  logic push;
+  macl_result_t pushed;
 
   // Tables with their two pending write stages
   logic [NUM_BANKS-1:0][NumTables-1:0][TABLE_WORDS-1:0][RulesPerModule-1:0] table_mem;
-  logic [NUM_BANKS-1:0][NumTables-1:0]                                      table_wen;
-  logic [NUM_BANKS-1:0][NumTables-1:0][WORD_W-1:0]                          table_addr;
-  logic [NUM_BANKS-1:0][NumTables-1:0]                                      table_wbit;
-  logic [NUM_BANKS-1:0][RulesPerModule-1:0]                                 table_wmask;
+  logic [NUM_BANKS-1:0][NumTables-1:0] table_wen;
+  logic [NUM_BANKS-1:0][NumTables-1:0][WORD_W-1:0] table_addr;
+  logic [NUM_BANKS-1:0][NumTables-1:0] table_wbit;
+  logic [NUM_BANKS-1:0][RulesPerModule-1:0] table_wmask;
 
   assign rst_n           = u_dut.rst_n;
   assign init_done       = u_dut.init_done;
@@ -460,26 +460,26 @@ module macl_atomicity_slice_fv
     any_watch_action = |watch_action_op;
   end
 
-  logic written_back_q;
-  logic delete_raced_q;
-  logic commit_watch_q;
-  logic wb_release;
-  logic wb_go;
+  logic         written_back_q;
+  logic         delete_raced_q;
+  logic         commit_watch_q;
+  logic         wb_release;
+  logic         wb_go;
 
   // ==========================================================================
   // Port model
   // ==========================================================================
   // Staging words take effect at the W handshake, a doorbell at its OKAY
   // response, as Sections 8.2 and 9.1 allow.
-  logic                  w_fire;
-  logic                  b_fire;
-  logic                  db_write;
-  staging_t              staging_q;
-  slice_state_t          model_q;
-  slice_state_t          model_next;
-  logic                  db_open_q;
-  logic                  db_taken_q;
-  logic                  db_commit_q;
+  logic         w_fire;
+  logic         b_fire;
+  logic         db_write;
+  staging_t     staging_q;
+  slice_state_t model_q;
+  slice_state_t model_next;
+  logic         db_open_q;
+  logic         db_taken_q;
+  logic         db_commit_q;
 
   assign w_fire     = wvalid_q && wready;
   assign b_fire     = bvalid;
@@ -541,6 +541,9 @@ module macl_atomicity_slice_fv
     end
   end
 
+  // ==========================================================================
+  // Pending slot operations
+  // ==========================================================================
   // Lookup valid bits at the stages of the action access delay line
   logic [ActDelay-1:0] slot_ctx_valid;
 
@@ -549,15 +552,16 @@ module macl_atomicity_slice_fv
       slot_ctx_valid[stage] = u_dut.u_frontend.u_ctx_delay_r1.stage_q[stage][$bits(macl_ctx_t)-1];
     end
     for (int stage = 0; stage < STAGE_P4 - STAGE_R1; stage++) begin
-      slot_ctx_valid[STAGE_R1-STAGE_K3+stage] = u_dut.u_frontend.u_ctx_delay_p4.stage_q[stage][$bits(macl_ctx_t)-1];
+      slot_ctx_valid[STAGE_R1-STAGE_K3+stage] = u_dut.u_frontend.u_ctx_delay_p4.stage_q[stage][$bits(
+          macl_ctx_t)-1];
     end
     slot_ctx_valid[ActDelay-1] = u_dut.u_resolver.ctx_g_q.valid;
   end
 
   // Effective column of the watched rule, pending writes applied
-  logic [NumTables-1:0][Words-1:0] column;
-  logic                            column_valid;
-  macl_action_t                    action_word;
+  logic         [NumTables-1:0][Words-1:0] column;
+  logic                                    column_valid;
+  macl_action_t                            action_word;
 
   always_comb begin
     for (int t = 0; t < NumTables; t++) begin
@@ -575,9 +579,9 @@ module macl_atomicity_slice_fv
         end
       end
     end
-    column_valid = column[V6Strides + watch_module][0];
+    column_valid = column[V6Strides+watch_module][0];
 
-    action_word = action_ram[watch_q];
+    action_word  = action_ram[watch_q];
     for (int stage = ActDelay - 1; stage >= 0; stage--) begin
       if (act_op_delay[stage].write && act_op_delay[stage].index[RuleW-1:0] == watch_q) begin
         action_word = act_op_delay[stage].data;
@@ -591,15 +595,15 @@ module macl_atomicity_slice_fv
   // ==========================================================================
   // Lookups in flight
   // ==========================================================================
-  logic                                  accept;
-  lookup_t      [PipeDepth-1:0]          look_q;
-  lookup_t                               look_k2;
-  logic                                  table_hit_k2;
-  logic                                  snap_hit;
-  macl_action_t                          snap_action;
-  logic         [NumRules-1:0]           cand_now;
-  logic         [NumRules-1:0]           carried_now;
-  pattern_t                              strides_k2;
+  logic                         accept;
+  lookup_t      [PipeDepth-1:0] look_q;
+  lookup_t                      look_k2;
+  logic                         table_hit_k2;
+  logic                         snap_hit;
+  macl_action_t                 snap_action;
+  logic         [ NumRules-1:0] cand_now;
+  logic         [ NumRules-1:0] carried_now;
+  pattern_t                     strides_k2;
 
   assign accept = key_valid_i && key_ready;
 
@@ -620,14 +624,14 @@ module macl_atomicity_slice_fv
   assign strides_k2 = strides_of(look_q[STAGE_K2].src, look_q[STAGE_K2].ktype);
 
   always_comb begin
-    look_k2               = look_q[STAGE_K2];
-    look_k2.seen          = shadow_q;
-    look_k2.expect_hit    = shadow_q.rule.valid && shadow_q.rule.mode == look_k2.ktype &&
+    look_k2 = look_q[STAGE_K2];
+    look_k2.seen = shadow_q;
+    look_k2.expect_hit = shadow_q.rule.valid && shadow_q.rule.mode == look_k2.ktype &&
         pattern_hit(strides_k2, shadow_q.rule.value, shadow_q.rule.mask);
     look_k2.expect_action = shadow_q.rule.action;
-    look_k2.written_back  = written_back_q && !any_watch_match && !any_watch_action;
-    look_k2.table_hit     = table_hit_k2;
-    look_k2.table_action  = action_word;
+    look_k2.written_back = written_back_q && !any_watch_match && !any_watch_action;
+    look_k2.table_hit = table_hit_k2;
+    look_k2.table_action = action_word;
   end
 
   // Table bit that the key reads in T1 for the watched rule, from the
@@ -668,10 +672,10 @@ module macl_atomicity_slice_fv
     if (!rst_n) begin
       look_q <= '0;
     end else begin
-      look_q[0]        <= '0;
-      look_q[0].valid  <= accept;
-      look_q[0].ktype  <= macl_mode_e'(key_type_i);
-      look_q[0].src    <= key_src_i;
+      look_q[0]       <= '0;
+      look_q[0].valid <= accept;
+      look_q[0].ktype <= macl_mode_e'(key_type_i);
+      look_q[0].src   <= key_src_i;
       look_q[0].prior <= model_q;
       for (int stage = 1; stage < PipeDepth; stage++) begin
         look_q[stage] <= look_q[stage-1];
@@ -699,10 +703,10 @@ module macl_atomicity_slice_fv
   // The match bit of the watched rule is its table bit after the row mask
   // or its override candidate. Its action is the override action of its
   // index, or else the action memory word read in G.
-  logic                  watch_carried;
-  logic                  ovr_any;
-  macl_action_t          ovr_word;
-  macl_action_t          watch_action;
+  logic         watch_carried;
+  logic         ovr_any;
+  macl_action_t ovr_word;
+  macl_action_t watch_action;
 
   assign watch_carried = carried_now[watch_q] || look_q[STAGE_R2].cand[watch_q];
 
@@ -719,7 +723,6 @@ module macl_atomicity_slice_fv
 
   assign watch_action = ovr_any ? ovr_word : look_q[STAGE_A1].ram_word;
 
-  // The action is checked for every key of the rule's mode, hit or not.
   // Each property is split at the K3 snapshot. The snapshot is compared
   // with the shadow in K3, and the pipeline from the snapshot to R2 and A1
   // is compared with the snapshot, so each half needs a short induction.
@@ -731,6 +734,7 @@ module macl_atomicity_slice_fv
     end
   end
 
+  // The action is checked for every key of the rule's mode, hit or not.
   if (CheckAction) begin : g_check_action
     always_ff @(posedge clk_i) begin
       if (rst_n && look_q[STAGE_K3].valid && look_q[STAGE_K3].seen.rule.valid &&
@@ -769,8 +773,9 @@ module macl_atomicity_slice_fv
         if (b_fire && db_open_q) begin
           b_after_take : assert (db_taken_q);
           okay_iff_commit : assert ((bresp == 2'b00) == db_commit_q);
-          if (wdata_q[27:24] inside {OP_WRITE_RULE, OP_DELETE_RULE, OP_WRITE_ACTION} &&
-              bad_index(wdata_q[11:0], model_q.bank_mode)) begin
+          if (wdata_q[27:24] inside {OP_WRITE_RULE, OP_DELETE_RULE, OP_WRITE_ACTION} && bad_index(
+                  wdata_q[11:0], model_q.bank_mode
+              )) begin
             bad_index_refused : assert (bresp == 2'b10);
           end
         end
@@ -778,7 +783,8 @@ module macl_atomicity_slice_fv
           staging_okay : assert (bresp == 2'b00);
         end
         if (look_q[STAGE_K3].valid) begin
-          seen_in_window : assert (look_q[STAGE_K3].seen == look_q[STAGE_K3].prior ||
+          seen_in_window :
+          assert (look_q[STAGE_K3].seen == look_q[STAGE_K3].prior ||
                                    look_q[STAGE_K3].seen == model_q);
         end
       end
@@ -791,11 +797,11 @@ module macl_atomicity_slice_fv
   // The pushed result is the lowest carried index with its action, or a miss
   // with the DEFAULT_ACTION register. The shadow invariants show that it
   // keeps its reset value, because the stimulus never writes it.
-  logic                  any_carried;
-  logic [RuleW-1:0]      lowest;
-  macl_action_t          lowest_action;
-  logic                  lowest_ovr;
-  macl_action_t          lowest_ovr_word;
+  logic                     any_carried;
+  logic         [RuleW-1:0] lowest;
+  macl_action_t             lowest_action;
+  logic                     lowest_ovr;
+  macl_action_t             lowest_ovr_word;
 
   always_comb begin
     any_carried = |look_q[STAGE_A2].carried;
@@ -806,9 +812,9 @@ module macl_atomicity_slice_fv
   end
 
   // Override actions of A1, one cycle before the push
-  logic                  lowest_ovr_q;
-  macl_action_t          lowest_ovr_word_q;
-  logic [RuleW-1:0]      lowest_a1;
+  logic                     lowest_ovr_q;
+  macl_action_t             lowest_ovr_word_q;
+  logic         [RuleW-1:0] lowest_a1;
 
   always_comb begin
     lowest_a1 = '0;
@@ -838,7 +844,8 @@ module macl_atomicity_slice_fv
         resolve_push : assert (push);
         resolve_hit : assert (pushed.hit == any_carried);
         resolve_index : assert (pushed.index == (any_carried ? 12'(lowest) : 12'd0));
-        resolve_action : assert (pushed.action == (any_carried ? lowest_action : u_dut.default_action));
+        resolve_action :
+        assert (pushed.action == (any_carried ? lowest_action : u_dut.default_action));
       end
       if (rst_n && !look_q[STAGE_A2].valid) begin
         resolve_no_push : assert (!push);
@@ -850,10 +857,9 @@ module macl_atomicity_slice_fv
   // Induction invariants
   // ==========================================================================
   // Column of a pattern compiled for a mode, over every used table and word
-  function automatic logic column_holds(input logic [NumTables-1:0][Words-1:0] col,
-                                        input macl_mode_e mode, input logic module_sel,
-                                        input pattern_t value, input pattern_t mask,
-                                        input int unsigned words);
+  function automatic logic column_holds(
+      input logic [NumTables-1:0][Words-1:0] col, input macl_mode_e mode, input logic module_sel,
+      input pattern_t value, input pattern_t mask, input int unsigned words);
     logic ok;
     logic used;
     int   s;
@@ -863,9 +869,9 @@ module macl_atomicity_slice_fv
       s    = (mode == MODE_IPV6) ? t : t % V4Strides;
       used = mode == MODE_IPV6 || (t / V4Strides) == int'(module_sel);
       for (int w = 0; w < Words; w++) begin
-        if (used && w < words &&
-            col[t][w] != column_bit(STRIDE_W'(w), value[s*STRIDE_W+:STRIDE_W],
-                                    mask[s*STRIDE_W+:STRIDE_W])) begin
+        if (used && w < words && col[t][w] != column_bit(
+                STRIDE_W'(w), value[s*STRIDE_W+:STRIDE_W], mask[s*STRIDE_W+:STRIDE_W]
+            )) begin
           ok = 1'b0;
         end
       end
@@ -881,31 +887,37 @@ module macl_atomicity_slice_fv
     always_ff @(posedge clk_i) begin
       if (rst_n) begin
         // staging and modes
-        inv_staging : assert (stage_src_value == staging_q.src_value &&
+        inv_staging :
+        assert (stage_src_value == staging_q.src_value &&
                               stage_src_mask == staging_q.src_mask &&
                               stage_action == staging_q.action);
         inv_shadow_model : assert (shadow_matches_model);
         inv_bank_mode : assert (bank_mode == shadow_q.bank_mode);
-        inv_init : assert (init_state != 2'd3 && (init_done || (level == '0 && !shadow_q.rule.valid)));
-        inv_word_idle : assert (wb_word == '0 ||
-                                (occupied[head] && entry[head].op == ENTRY_WRITE_RULE));
+        inv_init :
+        assert (init_state != 2'd3 && (init_done || (level == '0 && !shadow_q.rule.valid)));
+        inv_word_idle :
+        assert (wb_word == '0 || (occupied[head] && entry[head].op == ENTRY_WRITE_RULE));
         if (shadow_q.rule.valid) begin
-          inv_rule_mode : assert (shadow_q.rule.mode == bank_mode[watch_bank] &&
+          inv_rule_mode :
+          assert (shadow_q.rule.mode == bank_mode[watch_bank] &&
                                   !(shadow_q.rule.mode == MODE_IPV6 && watch_module) &&
                                   (shadow_q.rule.mode == MODE_IPV6 ||
                                    shadow_q.rule.mask[PatternW-1:V4PatternW] == '0));
         end
 
         // queue shape
-        inv_level : assert (32'(level) == $countones(occupied) && level <= 3'(QueueDepth) &&
-                            tail == head + 2'(level));
-        inv_readback_idle : assert (u_dut.readback.state != RB_BUSY && !u_dut.probe_k3.valid &&
-                                    !u_dut.probe_r1.valid);
+        inv_level :
+        assert (32'(level) == $countones(
+            occupied
+        ) && level <= 3'(QueueDepth) && tail == head + 2'(level));
+        inv_readback_idle :
+        assert (u_dut.readback.state != RB_BUSY && !u_dut.probe_k3.valid && !u_dut.probe_r1.valid);
 
         inv_default_action : assert (u_dut.default_action == '0);
 
         // command generator
-        inv_driver : assert (!busy_q ||
+        inv_driver :
+        assert (!busy_q ||
                              awaddr_q inside {AddrSrcValue0, AddrSrcMask0, AddrAction, AddrDoorbell} &&
                              (awaddr_q != AddrAction || wdata_q[AXI_DATA_W-1:ActionBits] == '0) &&
                              (awaddr_q != AddrDoorbell ||
@@ -916,20 +928,23 @@ module macl_atomicity_slice_fv
 
 
         // write channel against the command generator
-        inv_aw_with_w : assert (awvalid_q == wvalid_q && awready == wready &&
+        inv_aw_with_w :
+        assert (awvalid_q == wvalid_q && awready == wready &&
                                 !u_dut.u_csr.aw_held_q && !u_dut.u_csr.w_held_q);
-        inv_w_open : assert (!wvalid_q || (busy_q && !bvalid && !db_open_q &&
-                                           !u_dut.u_csr.db_pending_q));
+        inv_w_open :
+        assert (!wvalid_q || (busy_q && !bvalid && !db_open_q && !u_dut.u_csr.db_pending_q));
         inv_w_done : assert (!busy_q || wvalid_q || bvalid || u_dut.u_csr.db_pending_q);
         inv_b_busy : assert (!bvalid || busy_q);
         inv_db_open : assert (!db_open_q || (busy_q && db_write && !wvalid_q));
-        inv_db_pending : assert (!u_dut.u_csr.db_pending_q ||
+        inv_db_pending :
+        assert (!u_dut.u_csr.db_pending_q ||
                                  (db_open_q && !db_taken_q &&
                                   u_dut.u_csr.cmd_opcode_q == wdata_q[27:24] &&
                                   u_dut.u_csr.cmd_index_q == wdata_q[11:0] &&
                                   u_dut.u_csr.cmd_bank_q == wdata_q[16] &&
                                   u_dut.u_csr.cmd_mode_q == wdata_q[20]));
-        inv_db_taken : assert (db_taken_q == (db_open_q && bvalid) &&
+        inv_db_taken :
+        assert (db_taken_q == (db_open_q && bvalid) &&
                                (db_open_q == (u_dut.u_csr.db_pending_q || db_taken_q)) &&
                                (db_commit_q -> db_taken_q));
         inv_b_resp : assert (!bvalid || bresp == ((db_open_q && !db_commit_q) ? 2'b10 : 2'b00));
@@ -941,8 +956,9 @@ module macl_atomicity_slice_fv
   if (CheckMatch || CheckAction || CheckMatchPipe || CheckActionPipe || CheckResolve) begin : g_inv_slot
     always_ff @(posedge clk_i) begin
       if (rst_n) begin
-          // slot operations ride in cycles without a lookup at the same stage
-        inv_slot_k3 : assert (!ctx_k3.valid ||
+        // slot operations ride in cycles without a lookup at the same stage
+        inv_slot_k3 :
+        assert (!ctx_k3.valid ||
                               (!act_op_k3.write && !tbl_wr[0].valid && !tbl_wr[1].valid &&
                                !u_dut.probe_k3.valid));
         inv_probe_alone : assert (!u_dut.probe_k3.valid || (!tbl_wr[0].valid && !tbl_wr[1].valid));
@@ -958,19 +974,23 @@ module macl_atomicity_slice_fv
         end
 
         // no key passes intake before initialization ends
-        inv_init_keys : assert (init_done || (!look_q[0].valid && !look_q[1].valid &&
+        inv_init_keys :
+        assert (init_done || (!look_q[0].valid && !look_q[1].valid &&
                                               !look_q[2].valid && !u_dut.u_frontend.ctx_q.valid));
 
         // keys ahead of K3 against the front-end registers
-        inv_key_k0 : assert (look_q[0].valid == u_dut.u_frontend.k0_valid_q &&
+        inv_key_k0 :
+        assert (look_q[0].valid == u_dut.u_frontend.k0_valid_q &&
                              (!look_q[0].valid ||
                               (look_q[0].ktype == u_dut.u_frontend.k0_type_q &&
                                look_q[0].src == u_dut.u_frontend.k0_src_q[23:0])));
-        inv_key_k1 : assert (look_q[1].valid == u_dut.u_frontend.k1_valid_q &&
+        inv_key_k1 :
+        assert (look_q[1].valid == u_dut.u_frontend.k1_valid_q &&
                              (!look_q[1].valid ||
                               (look_q[1].ktype == u_dut.u_frontend.k1_type_q &&
                                look_q[1].src == u_dut.u_frontend.k1_src_q[23:0])));
-        inv_key_k2 : assert (look_q[2].valid == u_dut.u_frontend.k2_valid_q &&
+        inv_key_k2 :
+        assert (look_q[2].valid == u_dut.u_frontend.k2_valid_q &&
                              (!look_q[2].valid ||
                               (look_q[2].ktype == u_dut.u_frontend.k2_type_q &&
                                look_q[2].src == u_dut.u_frontend.k2_src_q[23:0])));
@@ -991,9 +1011,15 @@ module macl_atomicity_slice_fv
   if (CheckMatch) begin : g_inv_match
     always_ff @(posedge clk_i) begin
       if (rst_n && init_done && watch_match[head] && entry[head].op == ENTRY_WRITE_RULE) begin
-        inv_head_columns : assert (column_holds(column, entry[head].mode, watch_module,
-                                                entry_value[head], entry_mask[head],
-                                                int'(wb_word)));
+        inv_head_columns :
+        assert (column_holds(
+            column,
+            entry[head].mode,
+            watch_module,
+            entry_value[head],
+            entry_mask[head],
+            int'(wb_word)
+        ));
         if (wb_word != '0) begin
           inv_head_valid : assert (!column_valid);
         end
@@ -1001,9 +1027,15 @@ module macl_atomicity_slice_fv
       if (rst_n && init_done && !any_watch_match && !any_watch_mode) begin
         inv_table_valid : assert (column_valid == shadow_q.rule.valid);
         if (shadow_q.rule.valid) begin
-          inv_table_columns : assert (column_holds(column, shadow_q.rule.mode, watch_module,
-                                                   shadow_q.rule.value, shadow_q.rule.mask,
-                                                   Words));
+          inv_table_columns :
+          assert (column_holds(
+              column,
+              shadow_q.rule.mode,
+              watch_module,
+              shadow_q.rule.value,
+              shadow_q.rule.mask,
+              Words
+          ));
         end
       end
     end
@@ -1053,10 +1085,11 @@ module macl_atomicity_slice_fv
         end
         if (rst_n && occupied[e]) begin
           if (mode_op[e]) begin
-            inv_mode_entry : assert (entry[e].index[RowBits:0] == '0 &&
-                                     entry[e].index[11:RowBits+2] == '0);
+            inv_mode_entry :
+            assert (entry[e].index[RowBits:0] == '0 && entry[e].index[11:RowBits+2] == '0);
           end else begin
-            inv_rule_entry : assert (entry[e].index < 12'(NumRules) &&
+            inv_rule_entry :
+            assert (entry[e].index < 12'(NumRules) &&
                 !(entry[e].mode == MODE_IPV6 && entry[e].index[RowBits]) &&
                 (entry[e].mode == MODE_IPV6 || entry_value[e][PatternW-1:V4PatternW] == '0 &&
                                                entry_mask[e][PatternW-1:V4PatternW] == '0));
@@ -1069,7 +1102,8 @@ module macl_atomicity_slice_fv
         // youngest entries of the watched rule agree with the shadow
         if (rst_n && watch_match[e] && !match_shadow[e] && !void_entry[e]) begin
           if (entry[e].op == ENTRY_WRITE_RULE) begin
-            inv_youngest_write : assert (shadow_q.rule.valid &&
+            inv_youngest_write :
+            assert (shadow_q.rule.valid &&
                                          entry[e].mode == shadow_q.rule.mode &&
                                          entry_value[e] == shadow_q.rule.value &&
                                          entry_mask[e] == shadow_q.rule.mask);
@@ -1132,16 +1166,17 @@ module macl_atomicity_slice_fv
   always_ff @(posedge clk_i) begin
     if (rst_n) begin
       watch_hit_checked : cover (look_q[STAGE_A1].valid && look_q[STAGE_A1].expect_hit);
-      written_back_hit : cover (look_q[STAGE_A1].valid && look_q[STAGE_A1].written_back &&
+      written_back_hit :
+      cover (look_q[STAGE_A1].valid && look_q[STAGE_A1].written_back &&
                                 look_q[STAGE_A1].expect_hit && !ovr_any &&
                                 watch_action == look_q[STAGE_A1].expect_action &&
                                 look_q[STAGE_A1].expect_action != '0);
-      delete_then_action_racing : cover (look_q[STAGE_R2].valid &&
-                                         look_q[STAGE_R2].action_raced && delete_raced_q);
+      delete_then_action_racing :
+      cover (look_q[STAGE_R2].valid && look_q[STAGE_R2].action_raced && delete_raced_q);
       // The first write-back slot is a bubble that passed intake before the
       // commit, between a key that misses the override and one that sees it.
-      early_bubble : cover (commit_watch_q && wb_go && level == 3'd1 &&
-                            look_q[1].valid && look_q[STAGE_K3].valid);
+      early_bubble :
+      cover (commit_watch_q && wb_go && level == 3'd1 && look_q[1].valid && look_q[STAGE_K3].valid);
     end
   end
 

@@ -155,7 +155,8 @@ module macl_atomicity_slice_sva
   // Shadow of the watched rule
   // ==========================================================================
   // Tables and actions preloaded by a bench are unknown until a command
-  // decides them, so each half of the shadow carries a known bit.
+  // decides them, so each half of the shadow carries a known bit. Benches
+  // preload after Set bank mode, so that command makes both halves unknown.
   logic         match_known_q;
   logic         action_known_q;
   logic         valid_q;
@@ -209,8 +210,9 @@ module macl_atomicity_slice_sva
         end
         OP_SET_BANK_MODE: begin
           if (cmd_i.bank == BANK_W'(WatchBank)) begin
-            match_known_q <= 1'b1;
-            valid_q       <= 1'b0;
+            match_known_q  <= 1'b0;
+            action_known_q <= 1'b0;
+            valid_q        <= 1'b0;
           end
         end
         default: ;

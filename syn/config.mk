@@ -111,6 +111,11 @@ export PRE_CTS_TCL         = $(PROJECT_ROOT)/syn/cts_io.tcl
 export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets \
                              -macro_clustering_size 2 -macro_clustering_max_diameter 60
 
+# Hold is repaired with 20 ps to spare, because the parasitics of detailed
+# routing take up to about 10 ps from short paths at BC after the repair at
+# global routing.
+export HOLD_SLACK_MARGIN   = 20
+
 # Hold buffers HB1xp67 to HB4xp67 are taken out of the platform's ban on
 # fractional-drive cells. Their delay per cell is several times that of
 # BUFx2, so the hold repair at the macro inputs after clock tree synthesis

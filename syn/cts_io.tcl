@@ -62,7 +62,9 @@ proc macl_move_port_delays {} {
 
 rename repair_timing_helper macl_flow_repair_timing_helper
 
+# Hold repair with its margin on every inter-unit port of the update engine
+# needs more buffers than the default cap of 20 % of the instances.
 proc repair_timing_helper {args} {
   macl_move_port_delays
-  macl_flow_repair_timing_helper {*}$args
+  macl_flow_repair_timing_helper {*}$args -max_buffer_percent 50
 }

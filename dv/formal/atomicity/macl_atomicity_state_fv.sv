@@ -552,6 +552,7 @@ module macl_atomicity_state_fv
       if (rst_ni && rst_n) begin
         assert (push == sent_q[Stages-1].valid);
         assert (u_fv.u_dut.k2_valid == sent_q[STAGE_K2].valid);
+        assert (age_q == '0 || (age_q > AgeW'(STAGE_K2 + 1) && age_q <= AgeW'(Stages)));
         if (age_q != '0) assert (sent_q[age_q-1'b1].valid);
         if (age_q == AgeW'(Stages)) begin
           assert (push && pushed.hit == expect_q.hit);

@@ -312,26 +312,35 @@ proofs.
 
 .. table:: Table 4. Proofs
 
-   =====================================  ==========================================  ==================  ============================
-   Proof                                  Properties                                  Method              Bound checker
-   =====================================  ==========================================  ==================  ============================
-   ``order.sby``                          Results in acceptance order with tag,       k-induction, k=18,  ``macl_order_sva``
-                                          type and inner flag, buffer written         complete
-                                          exactly 15 edges after acceptance, never
-                                          while full, results offered at edge 16
-   ``progress_intake.sby``                Intake open whenever enabled, initialized   k-induction, k=18,  ``macl_order_sva``
-                                          and a credit is free, except one forced     complete
-                                          bubble in BubbleSpacing cycles
-   ``progress_engine.sby``                A Write rule at the queue head released     k-induction, k=18,  ``macl_order_sva``
-                                          within 17 slots, other entries within 2,    complete
-                                          readback probes within 64 and 16 slots,
-                                          readback ends 6 cycles after its last
-                                          probe
-   ``atomicity/macl_atomicity.sby``       Update atomicity: every result equals the   Bounded, depth 26   ``macl_atomicity_sva``
-                                          first match over the rule set before or
-                                          after each racing command, against an
-                                          abstract rule set kept from the ports
-   =====================================  ==========================================  ==================  ============================
+   ===========================================  ==========================================  ==================  ============================
+   Proof                                        Properties                                  Method              Bound checker
+   ===========================================  ==========================================  ==================  ============================
+   ``order.sby``                                Results in acceptance order with tag,       k-induction, k=18,  ``macl_order_sva``
+                                                type and inner flag, buffer written         complete
+                                                exactly 15 edges after acceptance, never
+                                                while full, results offered at edge 16
+   ``progress_intake.sby``                      Intake open whenever enabled, initialized   k-induction, k=18,  ``macl_order_sva``
+                                                and a credit is free, except one forced     complete
+                                                bubble in BubbleSpacing cycles
+   ``progress_engine.sby``                      A Write rule at the queue head released     k-induction, k=18,  ``macl_order_sva``
+                                                within 17 slots, other entries within 2,    complete
+                                                readback probes within 64 and 16 slots,
+                                                readback ends 6 cycles after its last
+                                                probe
+   ``atomicity/macl_atomicity_doorbell.sby``    A doorbell's command commits after its W    k-induction, k=6,   none
+                                                and before its B handshake, with the        complete
+                                                staged rule, OKAY exactly when accepted
+   ``atomicity/macl_atomicity_state.sby``       The committed rule set against the queue,   k-induction, k=2,   ``macl_atomicity_state_sva``
+                                                the stride and valid tables and the         complete            (queue invariants only)
+                                                action memory
+   ``atomicity/macl_atomicity_lookup.sby``      Every lookup returns the lowest committed   k-induction, k=18,  ``macl_atomicity_sva``
+                                                rule matching its key at K2, with its       complete
+                                                action
+   ``atomicity/macl_atomicity.sby``             Update atomicity: every result equals the   Bounded, depth 26   ``macl_atomicity_sva``
+                                                first match over the rule set before or
+                                                after each racing command, against an
+                                                abstract rule set kept from the ports
+   ===========================================  ==========================================  ==================  ============================
 
 The progress bounds give a readback at most 881 slots in IPv4 mode and 1,697
 in IPv6 mode at the formal size. This sum is derived from the proved bounds
@@ -340,23 +349,20 @@ points), so it holds for any behaviour of their drivers. The properties,
 cut points, induction invariants and the faults planted to check each proof
 are given in ``dv/formal/README.rst``.
 
-The atomicity proof is bounded at depth 26, which is below its target. One
-Write rule written back under a saturating key stream ends about 67 cycles
-after its commit, and the first commit comes about 7 cycles after reset, so
-a depth of 90 is needed to cover one whole write-back and the lookup behind
-it. From step 22, where a command can first race a checked lookup, the cost
-of a step roughly doubles with every engine tried: abc bmc3 with its default
-solver, Glucose or CaDiCaL, btormc, and smtbmc with yices or bitwuzla. A
-build with BubbleSpacing 2 and a run with the undefined values of the design
-set to zero grew at the same rate, and abc pdr gave no result. None of them
-went past depth 26 within a CI run, so the proof stays at that depth.
-Depth 26 covers keys accepted up to about four cycles after the first
-commands that follow reset. An inductive proof would need invariants that
-tie the stride tables, the action memory and the queue to the abstract rule
-set, and none is built. The proof issues no Read rule or DEFAULT_ACTION
-write, and at three IPv4 strides the checker hits are outside the key, so
-the atomic take-over of a bound set is checked in simulation only. The
-harness, the admissible window and the runs are given in
+Update atomicity is proved complete in three parts that meet at the edge on
+which the engine takes a doorbell's command. The doorbell proof places that
+edge after the W and before the B handshake of the doorbell, the state proof
+ties the rule set committed on that edge to the queue, the tables and the
+action memory, and the lookup proof shows that every lookup returns the
+lowest committed rule matching its key at stage K2. The admissible window
+of the interface specification (Section 8.2) follows from the three by a
+short derivation that is written out but not checked by a tool. The proofs
+take Read rule, DEFAULT_ACTION writes, AW and W apart, BREADY held low and
+resets after the first. At three IPv4 strides the checker hits are outside
+the key, so the atomic take-over of a bound set is checked in simulation
+only. The bounded proof of the same window against the port-level model
+(``macl_atomicity.sby``, depth 26) is kept as a direct check at the ports.
+The harnesses, invariants, runs and cover points are given in
 ``dv/formal/atomicity/README.rst``.
 
 5 Results

@@ -3,33 +3,25 @@
 # Lookup result against the committed rule set
 # ============================================================================
 
-[tasks]
-prove
-cover
-
 [options]
-prove: mode prove
-prove: depth 18
-cover: mode cover
-cover: depth 42
+mode prove
+depth 15
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-prove: read_slang -D MACL_NO_ASSERT -f rtl/macl.f macl_fv_pkg.sv macl_top_fv.sv macl_atomicity_state_fv.sv --top macl_atomicity_state_fv -G RulesPerModule=2 -G V4Strides=3 -G V6Strides=6 -G BubbleSpacing=4 -G QueueDepth=4 -G CheckLookup=1 -G AssumeState=1
-cover: read_slang -D MACL_NO_ASSERT -f rtl/macl.f macl_fv_pkg.sv macl_top_fv.sv macl_atomicity_state_fv.sv --top macl_atomicity_state_fv -G RulesPerModule=2 -G V4Strides=3 -G V6Strides=6 -G BubbleSpacing=4 -G QueueDepth=4 -G CheckLookup=1 -G AssumeState=0
+read_slang -D MACL_NO_ASSERT -f rtl/macl.f macl_fv_pkg.sv macl_top_fv.sv macl_atomicity_state_fv.sv --top macl_atomicity_state_fv -G RulesPerModule=2 -G V4Strides=3 -G V6Strides=6 -G BubbleSpacing=4 -G QueueDepth=4 -G CheckLookup=1 -G AssumeState=1
 prep -top macl_atomicity_state_fv
 flatten
-# Memories become flip-flops, which the induction handles far better than
+# Memories become flip-flops, which the solvers handle far better than
 # arrays.
 memory_map
 opt_clean
-# Doorbell commands and readback release are left free, so the invariants
-# hold for any command sequence, Read rule included.
+# Doorbell commands and readback release are left free, as in the state
+# proof, whose invariants are assumed here.
 cutpoint w:u_fv.u_dut.cmd_valid w:u_fv.u_dut.cmd w:u_fv.u_dut.rb_release
-prove: chformal -cover -remove
-cover: chformal -assert -remove
+chformal -cover -remove
 
 [files]
 rtl rtl

@@ -80,17 +80,6 @@ module macl_atomicity_state_fv
   // 23:0 for IPv6.
   localparam pattern_t V4Keep = pattern_t'({V4Bits{1'b1}});
 
-  // Stride held by table t for module m, or -1
-  function automatic int stride_of(macl_mode_e mode, int unsigned module_id, int unsigned t);
-    if (mode == MODE_IPV6) begin
-      return (module_id == 0 && t < V6Strides) ? int'(t) : -1;
-    end
-    if (module_id == 0) begin
-      return (t < V4Strides) ? int'(t) : -1;
-    end
-    return (t >= V4Strides && t < 2 * V4Strides) ? int'(t - V4Strides) : -1;
-  endfunction
-
   // ==========================================================================
   // Committed rule set
   // ==========================================================================
@@ -577,11 +566,9 @@ module macl_atomicity_state_fv
     logic                         written_q;
     logic         [  IndexW-1:0]  written_index_q;
     logic                         written_new_q;
-    logic                         after_write_q;
+    macl_action_t                 written_action_q;
     logic                         delete_race;
     logic         [  IndexW-1:0]  delete_index;
-    logic                         delete_race_q;
-    logic         [  IndexW-1:0]  delete_index_q;
     logic                         bubble_behind_q;
     logic                         engaged_q;
     logic         [  IndexW-1:0]  engaged_index_q;
@@ -595,10 +582,13 @@ module macl_atomicity_state_fv
         key_columns[r] = tables[r>>(RowW+1)][V6Strides+((r>>RowW)&1)][0][r%RulesPerModule] &&
             sent_q[STAGE_K2].ktype == mode_q[r>>(RowW+1)];
         for (int t = 0; t < V6Strides; t++) begin
-          if (stride_of(mode_q[r>>(RowW+1)], (r >> RowW) & 1, t) >= 0) begin
+          if (mode_q[r>>(RowW+1)] == MODE_IPV6) begin
+            key_columns[r] &= tables[r>>(RowW+1)][t][
+                sent_q[STAGE_K2].strides[t*STRIDE_W+:STRIDE_W]][r%RulesPerModule];
+          end else if (t >= V4Strides * ((r >> RowW) & 1) &&
+                       t < V4Strides * (((r >> RowW) & 1) + 1)) begin
             key_columns[r] &= tables[r>>(RowW+1)][t][sent_q[STAGE_K2].strides[
-                stride_of(mode_q[r>>(RowW+1)], (r >> RowW) & 1, t)*STRIDE_W+:STRIDE_W]][
-                r%RulesPerModule];
+                (t-V4Strides*((r>>RowW)&1))*STRIDE_W+:STRIDE_W]][r%RulesPerModule];
           end
         end
       end
@@ -625,12 +615,10 @@ module macl_atomicity_state_fv
 
     always_ff @(posedge clk_i or negedge rst_n) begin
       if (!rst_n) begin
-        written_q       <= 1'b0;
-        written_index_q <= '0;
-        written_new_q   <= 1'b0;
-        after_write_q   <= 1'b0;
-        delete_race_q   <= 1'b0;
-        delete_index_q  <= '0;
+        written_q        <= 1'b0;
+        written_index_q  <= '0;
+        written_new_q    <= 1'b0;
+        written_action_q <= '0;
         bubble_behind_q <= 1'b0;
         engaged_q       <= 1'b0;
         engaged_index_q <= '0;
@@ -638,15 +626,13 @@ module macl_atomicity_state_fv
         // complete write-back of the youngest Write rule of an index
         if (release_head && entry[head].op == ENTRY_WRITE_RULE && live[head] &&
             !match_shadow[head] && !action_shadow[head]) begin
-          written_q       <= 1'b1;
-          written_index_q <= entry[head].index[IndexW-1:0];
-          written_new_q   <= entry[head].action != prior_action_q[entry[head].index[IndexW-1:0]];
+          written_q        <= 1'b1;
+          written_index_q  <= entry[head].index[IndexW-1:0];
+          written_new_q    <= entry[head].action != prior_action_q[entry[head].index[IndexW-1:0]];
+          written_action_q <= entry[head].action;
         end
 
         if (pick) begin
-          after_write_q   <= written_q;
-          delete_race_q   <= delete_race;
-          delete_index_q  <= delete_index;
           bubble_behind_q <= 1'b0;
           engaged_q       <= 1'b0;
         end
@@ -663,13 +649,20 @@ module macl_atomicity_state_fv
       end
     end
 
+    // The lookup proof ties the result to the outcome expected in K2, so
+    // these points are taken at the pick, 13 edges before the result.
+    always_ff @(posedge clk_i) begin
+      if (rst_ni && rst_n && pick) begin
+        write_then_hit : cover (written_q && written_new_q && expect_k2.hit &&
+                                expect_k2.index == written_index_q &&
+                                expect_k2.action == written_action_q);
+        delete_then_action : cover (delete_race &&
+                                    !(expect_k2.hit && expect_k2.index == delete_index));
+      end
+    end
+
     always_ff @(posedge clk_i) begin
       if (rst_ni && rst_n && age_q == AgeW'(Stages)) begin
-        write_then_hit : cover (after_write_q && written_new_q && pushed.hit &&
-                                pushed.index == RULE_IDX_W'(written_index_q) &&
-                                written_index_q == expect_q.index);
-        delete_then_action : cover (delete_race_q && !(pushed.hit &&
-                                    pushed.index == RULE_IDX_W'(delete_index_q)));
         bubble_before_engage : cover (engaged_q && pushed.hit &&
                                       pushed.index == RULE_IDX_W'(engaged_index_q));
       end

@@ -6,6 +6,8 @@
 [options]
 mode cover
 depth 40
+# Witness files only. Writing VCD traces of this design takes minutes.
+vcd off
 
 [engines]
 smtbmc bitwuzla

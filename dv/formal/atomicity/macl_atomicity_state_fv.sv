@@ -569,6 +569,11 @@ module macl_atomicity_state_fv
     macl_action_t                 written_action_q;
     logic                         delete_race;
     logic         [  IndexW-1:0]  delete_index;
+    logic                         written_pick_q;
+    logic         [  IndexW-1:0]  written_pick_index_q;
+    macl_action_t                 written_pick_action_q;
+    logic                         delete_pick_q;
+    logic         [  IndexW-1:0]  delete_index_q;
     logic                         bubble_behind_q;
     logic                         engaged_q;
     logic         [  IndexW-1:0]  engaged_index_q;
@@ -619,9 +624,14 @@ module macl_atomicity_state_fv
         written_index_q  <= '0;
         written_new_q    <= 1'b0;
         written_action_q <= '0;
-        bubble_behind_q <= 1'b0;
-        engaged_q       <= 1'b0;
-        engaged_index_q <= '0;
+        written_pick_q        <= 1'b0;
+        written_pick_index_q  <= '0;
+        written_pick_action_q <= '0;
+        delete_pick_q         <= 1'b0;
+        delete_index_q        <= '0;
+        bubble_behind_q       <= 1'b0;
+        engaged_q             <= 1'b0;
+        engaged_index_q       <= '0;
       end else begin
         // complete write-back of the youngest Write rule of an index
         if (release_head && entry[head].op == ENTRY_WRITE_RULE && live[head] &&
@@ -633,8 +643,14 @@ module macl_atomicity_state_fv
         end
 
         if (pick) begin
-          bubble_behind_q <= 1'b0;
-          engaged_q       <= 1'b0;
+          written_pick_q        <= written_q && written_new_q && expect_k2.hit &&
+              expect_k2.index == written_index_q && expect_k2.action == written_action_q;
+          written_pick_index_q  <= written_index_q;
+          written_pick_action_q <= written_action_q;
+          delete_pick_q         <= delete_race;
+          delete_index_q        <= delete_index;
+          bubble_behind_q       <= 1'b0;
+          engaged_q             <= 1'b0;
         end
 
         // an action command engaged behind a bubble that follows the key
@@ -665,6 +681,11 @@ module macl_atomicity_state_fv
       if (rst_ni && rst_n && age_q == AgeW'(Stages)) begin
         bubble_before_engage : cover (engaged_q && pushed.hit &&
                                       pushed.index == RULE_IDX_W'(engaged_index_q));
+        write_then_hit_result : cover (written_pick_q && pushed.hit &&
+                                       pushed.index == RULE_IDX_W'(written_pick_index_q) &&
+                                       pushed.action == written_pick_action_q);
+        delete_then_action_result : cover (delete_pick_q && !(pushed.hit &&
+                                           pushed.index == RULE_IDX_W'(delete_index_q)));
       end
     end
   end

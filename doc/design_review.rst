@@ -36,9 +36,10 @@ that covers it. Test names are bench:test as registered in the Makefile.
        any lookup.                                                   lookup; asserted in the engine.
    4   A bubble that entered before an override was        High      A bubble carries an entry's write only if it        upd:random_gaps with the bound atomicity
        engaged carried the action write to A1 ahead of an            passes the sampling stage after the entry was       checker (AtomicResult_A); engine atomicity
-       older lookup, which got the old match with the new            engaged; release after the last such bubble.        check. The atomicity proof (make formal,
-       action.                                                                                                           atomicity/macl_atomicity.sby) is bounded at
-                                                                                                                         depth 26, short of this case.
+       older lookup, which got the old match with the new            engaged; release after the last such bubble.        check; make formal: complete atomicity proofs
+       action.                                                                                                           (macl_atomicity_lookup.sby,
+                                                                                                                         atomicity_slice_action.sby) with cover points
+                                                                                                                         bubble_before_engage and early_bubble reached
    5   A 32-credit pool let a key accepted after a         Medium    Credits and result buffer depth equal the credit    top:stall; make formal (order.sby: credits,
        100-cycle result stall wait behind the backlog for            round trip (17).                                    buffer never written while full, results
        31 cycles.                                                                                                        offered at edge 16)
@@ -55,14 +56,14 @@ that covers it. Test names are bench:test as registered in the Makefile.
                                                                                                                          types) passed. Not run on a routed netlist.
    9   The formal build needed a second front end and      Medium    Every unit takes the rule count, stride counts,     make elab and make formal, both at the formal
        engine, and a write spanning 16 forced bubbles                bubble spacing and queue depth as parameters.       size (order.sby, progress_intake.sby,
-       needed a proof depth near 255.                                                                                    progress_engine.sby complete by induction;
-                                                                                                                         atomicity/macl_atomicity.sby bounded at depth
-                                                                                                                         26)
+       needed a proof depth near 255.                                                                                    progress_engine.sby and the atomicity proofs
+                                                                                                                         complete by induction; the bounded
+                                                                                                                         macl_atomicity.sby at depth 26)
    10  Delete rule 5 then Write action 5: the youngest     High      Matching is decided by the youngest Write rule or   upd:delete_action with AtomicResult_A,
-       entry, a Write action, decided and masked nothing,            Delete rule entry of an index, the action by the    engine:del_wa, engine:wr_wa. The atomicity
-       so the deleted rule matched again until the delete            youngest Write rule or Write action entry.          proof is bounded at depth 26, short of this
-       was written back. Write rule 5 then Write action 5                                                                case.
-       lost the new rule while its columns were written.
+       entry, a Write action, decided and masked nothing,            Delete rule entry of an index, the action by the    engine:del_wa, engine:wr_wa; make formal:
+       so the deleted rule matched again until the delete            youngest Write rule or Write action entry.          complete atomicity proofs with cover points
+       was written back. Write rule 5 then Write action 5                                                                delete_then_action_result and
+       lost the new rule while its columns were written.                                                                 delete_then_action_racing reached
    11  Read rule 5 then Write rule 5 and three more under  High      A younger entry for the same bank and row reaching  upd:read_supersede, engine:read_supersede,
        saturating IPv6 keys: write-back held for 21,000              the head of the queue ends the readback as          engine_med:probe_share; make formal
        cycles behind the probes and every doorbell was               superseded. While write-back waits, probes get one  (progress_engine.sby: release and probe

@@ -359,13 +359,18 @@ proofs.
    ``atomicity/macl_atomicity_state.sby``       The committed rule set against the queue,   k-induction, k=2,   ``macl_atomicity_state_sva``
                                                 the stride and valid tables and the         complete            (queue invariants only)
                                                 action memory
-   ``atomicity/macl_atomicity_lookup.sby``      Every lookup returns the lowest committed   k-induction, k=18,  ``macl_atomicity_sva``
+   ``atomicity/macl_atomicity_lookup.sby``      Every lookup returns the lowest committed   k-induction, k=15,  ``macl_atomicity_sva``
                                                 rule matching its key at K2, with its       complete
                                                 action
    ``atomicity/macl_atomicity.sby``             Update atomicity: every result equals the   Bounded, depth 26   ``macl_atomicity_sva``
                                                 first match over the rule set before or
                                                 after each racing command, against an
                                                 abstract rule set kept from the ports
+   ``atomicity/atomicity_slice_*.sby``          One rule at a time: its match bit and       k-induction,        ``macl_atomicity_slice_sva``
+                                                action at K3 against a shadow kept at the   k=4 to 16,          (index 0)
+                                                commit edge, carried unchanged to R2 and    complete
+                                                A1, and the result the lowest carried
+                                                match with its action
    ===========================================  ==========================================  ==================  ============================
 
 The progress bounds give a readback at most 881 slots in IPv4 mode and 1,697
@@ -388,7 +393,10 @@ resets after the first. At three IPv4 strides the checker hits are outside
 the key, so the atomic take-over of a bound set is checked in simulation
 only. The bounded proof of the same window against the port-level model
 (``macl_atomicity.sby``, depth 26) is kept as a direct check at the ports.
-The harnesses, invariants, runs and cover points are given in
+A second complete proof reaches the same property one rule at a time
+(``atomicity_slice_*.sby``), with its own shadow of the watched rule kept at
+the commit edge and checked against the ports. The harnesses, invariants,
+runs and cover points of both are given in
 ``dv/formal/atomicity/README.rst``.
 
 5 Results
@@ -466,9 +474,10 @@ so. The outcome of each run is given in Section 5 and in the README.
    Rule commits within 300 cycles of   Interface 8.2, 8.3    upd:burst4. Every update-bench test also requires the
    its doorbell                                              B response within 8 cycles of W.
    A lookup racing an update sees the  Interface 8.2         Prefix check of the update bench in every test,
-   whole old or the whole new rule                           upd:burst4, upd:override_race.
-                                                             atomicity/macl_atomicity.sby is bounded at depth 26,
-                                                             short of one write-back.
+   whole old or the whole new rule                           upd:burst4, upd:override_race, upd:window_edges.
+                                                             Complete proofs in atomicity/ by k-induction (whole
+                                                             rule set and one rule at a time), bounded
+                                                             macl_atomicity.sby at depth 26 at the ports
    Update engine: column writes,       Architecture 6        engine:random, engine:four_writes, upd:random_gaps,
    valid bit cleared first and set                           progress_engine.sby
    last, reserved and idle slots
@@ -489,9 +498,9 @@ so. The outcome of each run is given in Section 5 and in the README.
    No port accepts a transfer in       Interface 12          Result monitor of every top-level test while rst_ni is
    reset                                                     low, upd:reset_mid for AXI until two edges after it
                                                              rises
-   Proofs of ordering and atomicity    Verification 4        make formal. Order and progress complete, atomicity
-   with two banks, three strides and                         bounded at depth 26.
-   eight rules
+   Proofs of ordering and atomicity    Verification 4        make formal. Order, progress and atomicity complete
+   with two banks, three strides and                         by k-induction. The atomic take-over of a checker
+   eight rules                                               bound set is checked in simulation only.
    Coverage of 90 % of lines and       Verification 2, 5     make coverage. It failed on two cover bins in the last
    branches, cover points of the test                        full run (Section 5).
    plan

@@ -112,7 +112,7 @@ row says otherwise.
 | Branch coverage of `rtl/` | 90 % per unit | 100 % in every unit (276 of 276 branches), same run | make coverage |
 | Cover bins of the test plan | every bin hit | 151 of 151, same run | make coverage |
 | Order, latency and progress proofs, formal size | complete | order, progress of intake and progress of the engine proved by k-induction (k = 18) | make formal |
-| Update atomicity proof, formal size | depth 90 or induction | bounded, depth 26 (312 s) | make formal |
+| Update atomicity proof, formal size | depth 90 or induction | complete by k-induction, two proofs: the whole committed rule set (doorbell k=6, state k=2, lookup k=15) and one rule at a time (k=4 to 16); cover points of review findings 4 and 10 reached; bounded port-level proof at depth 26 kept | make formal |
 | Mutants | every row killed, equivalent or waived (at most two) | 41 rows: 36 killed, 3 proved equivalent by eqy (m26, m27, m36), 2 waived (m30, m38), 600 s | make mutants |
 | Setup at WC, 533 MHz, before placement, shipped build | 0 ps or more | +585.3 ps, no violating endpoint, worst path from the engine queue head to key_ready_o (13 cells) | make synth |
 | Hold at BC before placement, shipped build | 0 ps or more | -25.4 ps on 2,981 endpoints with ideal clocks, left to hold repair after clock tree synthesis | make synth |
@@ -187,14 +187,19 @@ CI and be reported as a known failure. That list is empty.
   uncertainty and the 50 ps hold time of the macros with ideal clocks. These
   are left to the flow's hold repair after clock tree synthesis, which met
   hold in the layout build.
-- The update atomicity proof is bounded at depth 26. The target is an
-  inductive proof or a depth of 90, which covers one whole Write rule
-  write-back under saturating keys and the lookup behind it. The cost per step
-  doubles from step 22. smtbmc with yices and bitwuzla, abc bmc3 with its
-  default solver, Glucose and CaDiCaL, btormc, a build with two-cycle bubble
-  spacing and abc pdr were tried, and none passed depth 26. The proof issues
-  no Read rule or DEFAULT_ACTION write. Review findings 4 and 10 are checked
-  by the bound atomicity checker in simulation, not by the proof.
+- The atomicity proofs are complete at the formal size, but the step from
+  the proved properties to the visibility window of the interface
+  specification (Section 8.2) is a written derivation, not a tool-checked
+  property (`dv/formal/atomicity/README.rst`, Sections 3.1 and 3.8). Both
+  use bitwuzla where yices had not finished after about 10 minutes.
+- Only part of the atomicity invariants run in simulation. The queue
+  invariants of the whole-set proof and the per-rule invariants for index 0
+  are bound into the benches. The table and action-memory invariants need
+  the committed rule set, which the benches do not know, because they preload
+  tables behind the port.
+- The atomic take-over of a checker bound set by Commit checkers is not in a
+  proof, because at the formal size the checker hits lie outside the key. It
+  is checked in simulation (upd:commit_shadow).
 - CI takes 21.6 minutes against its aim of about ten, on 8 cores shared with
   a layout run. `make test` and `make mutants` take 600 s each. The 22
   top-level mutant rows each build a 128-rule bench of their own, and the
@@ -204,7 +209,3 @@ CI and be reported as a known failure. That list is empty.
   leaves before the B response of the write it races (BREADY held low),
   because the outcome after that write is not known yet. The update
   scoreboard checks those results against the visibility window instead.
-- Two checks are missing: cover bins for keys accepted exactly at the edges
-  of the visibility window (w-2, w-1, w, b-1 and b), and a bound on how long
-  a doorbell can be refused for a full queue under a sustained update load,
-  for which the specification gives no figure.

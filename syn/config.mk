@@ -113,8 +113,13 @@ export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets \
 
 # Hold is repaired with 20 ps to spare, because the parasitics of detailed
 # routing take up to about 10 ps from short paths at BC after the repair at
-# global routing.
+# global routing. At the address pins of the action memory they took up to
+# 32 ps, so the resolver gets 50 ps.
+ifeq ($(DESIGN_NAME),macl_resolver)
+export HOLD_SLACK_MARGIN   = 50
+else
 export HOLD_SLACK_MARGIN   = 20
+endif
 
 # Hold buffers HB1xp67 to HB4xp67 are taken out of the platform's ban on
 # fractional-drive cells. Their delay per cell is several times that of

@@ -372,7 +372,18 @@ clock tree so that the reference registers of all units are clocked
 together, and the reset synchronizer drives every unit's reset port within
 the default budget.
 
-9.3 Macro clock tree
+9.3 Timing repair
+-----------------
+
+The flow repairs hold after clock tree synthesis and again after global
+routing. The parasitics of detailed routing later take up to about 10 ps
+from short paths at BC, so hold is repaired with 20 ps to spare, and with
+50 ps in the resolver, whose action memory address pins lost up to 32 ps.
+With that margin on every inter-unit port, the update engine needs more
+hold buffers than the repair's default cap of 20 % of the instances, so the
+repair after clock tree synthesis may add up to 50 %.
+
+9.4 Macro clock tree
 --------------------
 
 The macros have a hold time of 50 ps on every input, and most of their write

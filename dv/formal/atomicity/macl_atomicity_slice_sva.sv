@@ -583,6 +583,9 @@ module macl_atomicity_slice_sva
 
 endmodule
 
+// The checker reads the flip-flop arrays of the RAM wrappers, which the
+// macro models replace, so it is bound only where the wrappers keep them.
+`ifndef MACL_MACRO_MODELS
 bind macl_top macl_atomicity_slice_sva #(
     .RulesPerModule(RulesPerModule),
     .V4Strides     (V4Strides),
@@ -623,3 +626,4 @@ bind macl_top macl_atomicity_slice_sva #(
     .push_i         (u_resolver.u_result_fifo.push_i),
     .pushed_i       (u_resolver.result_a2)
 );
+`endif

@@ -159,34 +159,19 @@ reason. No feature is missing, and no fault is known that corrupts data or
 hangs the block. A test listed in `dv/known_failures.txt` would still run in
 CI and be reported as a known failure. That list is empty.
 
-- `make pnr` has not passed, after two attempts. The first attempt (40 %
-  core utilization, port delays referred to the ideal clock) finished global
-  routing with no overflow, but after clock tree synthesis setup at WC failed
-  by 80.9 ps at `key_ready_o` and hold at BC by up to 426 ps at input ports.
-  The port delays now refer to a virtual clock 400 ps after `clk_i`. The
-  second attempt (30 %) was placed and then failed in clock tree synthesis:
-  the macro clock pins arrived about 500 ps after the register clock at BC,
-  and 113 of the 10,131 hold buffers this needed at the macro inputs could not
-  be placed (DPL-0036). The clock tree settings and hold buffer cells of
-  `syn/config.mk` (architecture specification, Section 9) were then added,
-  and the second attempt was continued from its placement: clock tree
-  synthesis met setup and hold with every cell placed, but global routing
-  needed more extra iterations than the time allowed, so detailed routing,
-  router DRC, sign-off timing after routing and the gate-level tests on a
-  routed netlist have not been run. The continued run kept the synthesis and
-  placement of the second attempt. No run from scratch with the new settings,
-  in which synthesis and placement may also use the hold buffer cells, has
-  been made.
-- The layout build has 64,592 cells, past the aim of about 40,000. The range
-  bank, register block, reduction, update engine and result buffer do not
-  scale with the build parameters and already exceed 40,000 cells together,
-  so no smaller build keeps every unit. At three IPv4 strides the checker hits
-  are not searched, so the K1 to K2 compare path is not timed in that build.
+- LAYOUT_RESULT_PLACEHOLDER
+- The layout is made unit by unit, because the whole top has 64,741 cells
+  at the layout size, past the 40,000 up to which the flow lays out a block
+  whole. The wires between units, the reset net from the synchronizer and
+  the balancing of the units' clock trees are left to the integrating
+  design, which has 50 ps of every period for them (architecture
+  specification, Section 9.2). No routed netlist of the whole top exists, so
+  the gate-level tests run on the synthesized netlist only.
 - Hold at BC before placement fails on data pins: -25.4 ps at full size
-  (2,996 endpoints) and -31.6 ps at the layout size, from the 40 ps clock
-  uncertainty and the 50 ps hold time of the macros with ideal clocks. These
-  are left to the flow's hold repair after clock tree synthesis, which met
-  hold in the layout build.
+  (2,981 endpoints) and -31.6 ps at the layout size (7,808 endpoints), from
+  the 40 ps clock uncertainty and the 50 ps hold time of the macros with
+  ideal clocks. These are left to the flow's hold repair after clock tree
+  synthesis, as in the unit layouts.
 - The atomicity proofs are complete at the formal size, but the step from
   the proved properties to the visibility window of the interface
   specification (Section 8.2) is a written derivation, not a tool-checked

@@ -1,5 +1,5 @@
 # ============================================================================
-# macl_atomicity_cover.sby
+# macl_atomicity_state_cover.sby
 # Update races reached from reset
 # ============================================================================
 

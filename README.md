@@ -9,11 +9,10 @@ bit-vector method with explicit range checkers of "A Scalable and Modular
 Architecture for High-Performance Packet Classification" (Sections 3 and 4),
 in its parallel low-latency arrangement.
 
-This is release 1.0. Every feature of the interface specification is built
-and tested at the top level. `.ci/run` passes `make lint`, `make elab`,
-`make test` (156 tests), `make coverage`, `make formal` (four proofs) and
-`make mutants` (41 rows). The misses against the release targets are listed
-under Known issues with their best figures.
+Every feature of the interface specification is built and tested at the
+top level. Release 1.0 waits for `make pnr`: five of the seven units pass
+their layout, and the stride bank and two more units have not (Known
+issues). The figures below name the make target that measured each.
 
 ## Block diagram
 

@@ -402,9 +402,13 @@ runs and cover points of both are given in
 5 Results
 =========
 
-The figures of Table 5 come from one ``.ci/run`` over the CI test list at the
-shipped size, in which all 156 tests passed and wrote their data files. They
-are after the five exclusions of ``dv/coverage/exclusions.txt``.
+The figures of Table 5 come from one ``.ci/run`` over the CI test list of 158
+tests at the shipped size. In that run 156 tests passed, and
+top_macro:key_types and top_macro:index_edges failed on a fault of the
+per-rule atomicity checker, which read RAM arrays that the macro models
+replace. After the fix both tests were rerun into the same build and passed,
+and ``make coverage`` read the data of all 158. The figures are after the
+five exclusions of ``dv/coverage/exclusions.txt``.
 
 .. table:: Table 5. Line and branch coverage by unit
 
@@ -422,10 +426,11 @@ are after the five exclusions of ``dv/coverage/exclusions.txt``.
    Total       889 of 889   276 of 276
    ==========  ===========  ==========
 
-All 151 cover bins were hit in the same run. In that run the four proofs
-passed (order, progress of intake and progress of the engine by k-induction,
-atomicity bounded at depth 26), and the 41 mutant rows ended with 36 killed,
-3 proved equivalent and 2 waived.
+All 160 cover bins were hit. In the same run 12 of the 14 proof files
+passed, and the bounded atomicity proof and the cover proof of the whole-set
+harness failed only because their work folders had the same name. The cover
+proof was renamed, and both then passed with ``sby -f``. The 41 mutant rows
+ended with 36 killed, 3 proved equivalent and 2 waived.
 
 6 Requirements trace
 ====================

@@ -106,13 +106,13 @@ row says otherwise.
 | Doorbell to commit (W to B handshake, four doorbells back to back) | within 300 cycles | 2 to 6 cycles in IPv4 and IPv6 banks; the fourth write-back ends 972 to 974 cycles after its doorbell | make test (upd:burst4) |
 | Write-back of one entry after it reaches the head of the queue, saturating keys, readback sharing slots | at most 275 cycles (Write rule) and 35 cycles (other commands), interface specification Section 8.3 | 272 cycles for 30 Write rules, 32 cycles for 6 other commands; a full queue of four Write rules empty 1,090 cycles after its last doorbell (bound 1,100) | make test (upd:queue_drain) |
 | QUEUE_FULL refusal with software retrying at once | at most 275 cycles plus one retry | 267 cycles from the first refused W to the accepted W (89 refusals), retries 3 cycles apart | make test (upd:queue_drain) |
-| Tests | every test passes | 156 of 156 on the CI test list, 0 known failures | make test |
-| Line coverage of `rtl/` | 90 % per unit | 100 % in every unit (889 of 889 lines) after the exclusions | make coverage |
+| Tests | every test passes | 158 on the CI test list: 156 passed in the final `.ci/run`; top_macro:key_types:33 and top_macro:index_edges:34 failed there on a checker fault (the per-rule atomicity checker read RAM arrays that the macro models replace), fixed, and both pass on the fixed tree; 0 known failures | make test |
+| Line coverage of `rtl/` | 90 % per unit | 100 % in every unit (889 of 889 lines) after the exclusions, on the data of that run with the two tests rerun | make coverage |
 | Branch coverage of `rtl/` | 90 % per unit | 100 % in every unit (276 of 276 branches), same run | make coverage |
-| Cover bins of the test plan | every bin hit | 151 of 151, same run | make coverage |
-| Order, latency and progress proofs, formal size | complete | order, progress of intake and progress of the engine proved by k-induction (k = 18) | make formal |
+| Cover bins of the test plan | every bin hit | 160 of 160, same run, the five window-edge bins included | make coverage |
+| Order, latency and progress proofs, formal size | complete | order, progress of intake and progress of the engine proved by k-induction (k = 18); 12 of the 14 proof files passed in the final `.ci/run`, and the other two failed there only because two work folders shared a name; after the rename both pass with `sby -f` | make formal |
 | Update atomicity proof, formal size | depth 90 or induction | complete by k-induction, two proofs: the whole committed rule set (doorbell k=6, state k=2, lookup k=15) and one rule at a time (k=4 to 16); cover points of review findings 4 and 10 reached; bounded port-level proof at depth 26 kept | make formal |
-| Mutants | every row killed, equivalent or waived (at most two) | 41 rows: 36 killed, 3 proved equivalent by eqy (m26, m27, m36), 2 waived (m30, m38), 600 s | make mutants |
+| Mutants | every row killed, equivalent or waived (at most two) | 41 rows: 36 killed, 3 proved equivalent by eqy (m26, m27, m36), 2 waived (m30, m38), 808 s | make mutants |
 | Setup at WC, 533 MHz, before placement, shipped build | 0 ps or more | +585.3 ps, no violating endpoint, worst path from the engine queue head to key_ready_o (13 cells) | make synth |
 | Hold at BC before placement, shipped build | 0 ps or more | -25.4 ps on 2,981 endpoints with ideal clocks, left to hold repair after clock tree synthesis | make synth |
 | Standard cells and macros, shipped build | none | 219,686 cells (29,973 um2), 2,688 fakeregfile_64x64 and 2 fakeram7_2048x39 (635,981 um2) | make synth |
@@ -122,7 +122,7 @@ row says otherwise.
 | Layout: routed nets, router DRC, setup at WC and hold at BC after routing | every net routed, no DRC violation, 0 ps or more | not reached: global routing was still clearing overflow (extra iteration 22 of 30 when this was written, about 100 minutes into the stage) | make pnr |
 | Gate-level reset from X, synthesized layout netlist | every control output known | passed, key_ready_o high 4 cycles after reset | make netlist (netlist-reset) |
 | Gate-level update test, synthesized layout netlist | passes | passed: 3,601 results checked against the model with latency 16, each key type hitting each bank in each mode (456 to 1,266 hits), a rule rewritten with a new action and deleted (524 action checks), 34 doorbells with W to B in 2 to 6 cycles | make netlist (netlist-update) |
-| CI wall time | about half an hour | 21.6 minutes (lint 39 s, elab 55 s, test 600 s, coverage 3 s, mutants 600 s, with the proofs beside them) on 8 cores shared with a layout run | .ci/run |
+| CI wall time | about half an hour | 42 minutes (2,527 s: lint 283 s, elab 141 s, test 1,291 s, mutants 809 s, with the proofs beside them) on 8 cores shared with four layout runs | .ci/run |
 
 The worst setup path of each stage of the shipped build at WC before
 placement, from the same `make synth` run (`timing_stages.rpt`), is given
@@ -184,11 +184,10 @@ CI and be reported as a known failure. That list is empty.
 - The atomic take-over of a checker bound set by Commit checkers is not in a
   proof, because at the formal size the checker hits lie outside the key. It
   is checked in simulation (upd:commit_shadow).
-- CI takes 21.6 minutes against its aim of about ten, on 8 cores shared with
-  a layout run. `make test` and `make mutants` take 600 s each. The 22
-  top-level mutant rows each build a 128-rule bench of their own, and the
-  model C++ is compiled at -O0, which shortens the builds but makes the
-  tests about six times slower than at -O2.
+- CI took 42 minutes against its aim of about half an hour, on 8 cores
+  shared with four layout runs of up to 9 GB each. `make test` took 1,291 s
+  and `make mutants` 809 s. Without the layout runs it has not been timed
+  this time.
 - The atomicity checker bound into the simulation benches skips a result that
   leaves before the B response of the write it races (BREADY held low),
   because the outcome after that write is not known yet. The update

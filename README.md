@@ -11,8 +11,8 @@ in its parallel low-latency arrangement.
 
 Every feature of the interface specification is built and tested at the
 top level. Release 1.0 waits for `make pnr`: five of the seven units pass
-their layout, and the stride bank and the register block have not yet
-(Known issues). The figures below name the make target that measured each.
+their layout, and the stride bank and the register block have not (Known
+issues). The figures below name the make target that measured each.
 
 ## Block diagram
 
@@ -162,7 +162,7 @@ synthesis. Slacks are the worst of each check after routing, in ps.
 | macl_match_reduce | 9,845 | none | +151.8 | +10.7 | +75.4 | +300.9 | 15,057, 0 | 0 | passed |
 | macl_resolver | 6,298 | 1 fakeram7_2048x39 | +41.2 | +20.3 | +118.0 | +252.6 | 8,394, 0 | 0 | passed |
 | macl_update_engine | 11,597 | none | +96.1 | +9.7 | +61.6 | +278.7 | 18,354, 0 | 0 | passed |
-| macl_csr | 11,170 | none | -19.9 (earlier budget) | met | met | met | routed, 0 unrouted | 0 | failed, rerun not finished |
+| macl_csr | 11,170 | none | -1.6 | +16.5 | +85.4 | +182.3 | 18,047, 0 | 0 | failed (one endpoint) |
 
 ## Known issues
 
@@ -178,11 +178,14 @@ CI and be reported as a known failure. That list is empty.
   routing setup at WC was -102.5 ps (TNS -1,188 ps) at the table read data,
   because the leaf wire of the macro clock tree to one table grew to 282 ps,
   and 868 hold endpoints were not repaired within the margin. The macro clock
-  tree of that unit needs rework. The register block's first run was routed
-  with no DRC violation but missed setup at WC by 19.9 ps on one through path
-  (AXI write address to the shadow bound write, 730 ps), so that net now has
-  0.75 of the period (architecture specification, Section 9.2). Its second
-  run was still in detailed routing when this was written.
+  tree of that unit needs rework. The register block failed twice on one
+  through path, from the AXI write address to the shadow bound write (the
+  merge of a strobed write, about 730 ps in a core made large for its 3,548
+  pins). The first run missed setup at WC by 19.9 ps. With that net moved to
+  0.75 of the period (architecture specification, Section 9.2), the second
+  run was routed with no DRC violation and met hold, but missed setup at WC by
+  1.6 ps on one endpoint. Registering the shadow bound write would remove the
+  through path.
 - The layout is made unit by unit, because the whole top has 64,741 cells
   at the layout size, past the 40,000 up to which the flow lays out a block
   whole. The wires between units, the reset net from the synchronizer and

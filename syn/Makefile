@@ -19,7 +19,6 @@ PYTHON     ?= python3
 SIZE       ?= full
 WORK       ?= $(BUILD_DIR)/syn/$(SIZE)
 PNR_WORK   ?= $(BUILD_DIR)/pnr
-FLOW_PATH  := asap7/macl/base
 
 # make pnr lays out each unit alone, PNR_JOBS at a time
 UNITS      ?= macl_key_frontend macl_range_bank macl_stride_bank macl_match_reduce \
@@ -38,7 +37,7 @@ export TMPDIR := /tmp
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-.PHONY: synth timing pnr pnr-units pnr-check check-flow clean
+.PHONY: synth timing pnr pnr-units check-flow clean
 
 synth: check-flow
 	$(ORFS) synth

@@ -47,32 +47,6 @@ array set net_budget {
   rb_release_o    0.70  rb_release_i    0.70
 }
 
-proc port_budget {name direction} {
-  global net_budget budget_default block_inputs block_outputs
-  global budget_in_block budget_out_block
-  set design [current_design]
-  regsub {\[.*$} $name {} name
-  if {$design eq "macl_top"} {
-    return [expr {$direction eq "input" ? $budget_in_block : $budget_out_block}]
-  }
-  foreach pattern [array names net_budget] {
-    if {[string match $pattern $name]} {
-      return $net_budget($pattern)
-    }
-  }
-  # A block port that is also an inter-unit net keeps the tighter budget
-  if {$name in {res_valid_o res_valid_i}} {
-    return $budget_default
-  }
-  set patterns [expr {$direction eq "input" ? $block_inputs : $block_outputs}]
-  foreach pattern $patterns {
-    if {[string match $pattern $name]} {
-      return [expr {$direction eq "input" ? $budget_in_block : $budget_out_block}]
-    }
-  }
-  return $budget_default
-}
-
 proc is_block_port {name direction} {
   global block_inputs block_outputs
   set design [current_design]
@@ -80,6 +54,7 @@ proc is_block_port {name direction} {
   if {$design eq "macl_top"} {
     return 1
   }
+  # A block port that is also an inter-unit net keeps the inter-unit budget
   if {$name in {res_valid_o res_valid_i}} {
     return 0
   }
@@ -90,6 +65,20 @@ proc is_block_port {name direction} {
     }
   }
   return 0
+}
+
+proc port_budget {name direction} {
+  global net_budget budget_default budget_in_block budget_out_block
+  regsub {\[.*$} $name {} name
+  if {[is_block_port $name $direction]} {
+    return [expr {$direction eq "input" ? $budget_in_block : $budget_out_block}]
+  }
+  foreach pattern [array names net_budget] {
+    if {[string match $pattern $name]} {
+      return $net_budget($pattern)
+    }
+  }
+  return $budget_default
 }
 
 # Every data port gets a maximum and a minimum delay. The arguments name the

@@ -1,0 +1,1 @@
+rtl/sig/csr/macl_sig_csr.sv

@@ -1,0 +1,1 @@
+rtl/sig/events/macl_sig_events.sv

@@ -1,0 +1,1 @@
+rtl/sig/frontend/macl_sig_frontend.sv

@@ -1,0 +1,1 @@
+rtl/sig/hash/macl_sig_hash.sv

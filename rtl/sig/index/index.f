@@ -1,0 +1,1 @@
+rtl/sig/index/macl_sig_index.sv

@@ -1,0 +1,1 @@
+rtl/sig/verify/macl_sig_verify.sv

@@ -15,4 +15,3 @@ lint_off -rule UNUSEDPARAM -file "*/macl_sig_pkg.sv"
 // The level range check of a FIFO whose depth is one less than a power of two
 // compares against the largest value of its level counter.
 lint_off -rule CMPCONST -file "*/macl_fifo.sv" -match "*Comparison is constant*"
-lint_off -rule UNUSEDPARAM -file "*/macl_sig_pkg.sv"

@@ -667,12 +667,6 @@ module macl_sig_csr
   `MACL_ASSERT_HANDSHAKE(BChannel_A, s_axi_bvalid_o, s_axi_bready_i, s_axi_bresp_o)
   `MACL_ASSERT_HANDSHAKE(RChannel_A, s_axi_rvalid_o, s_axi_rready_i, {s_axi_rdata_o, s_axi_rresp_o})
 
-  // Checked outside reset, which would otherwise disable it
-  logic axi_quiet;
-  assign axi_quiet = !s_axi_awready_o && !s_axi_wready_o && !s_axi_arready_o && !s_axi_bvalid_o
-      && !s_axi_rvalid_o;
-  `MACL_ASSERT_CLK(NoTransferInReset_A, !rst_ni |-> axi_quiet && !irq_o, clk_i, 1'b1)
-
   `MACL_ASSERT(OneResponse_A, !(s_axi_bvalid_o && s_axi_rvalid_o))
   `MACL_ASSERT(TablePulse_A, table_req_o.valid |=> !table_req_o.valid)
   `MACL_ASSERT(TableOnlyStopped_A, table_req_o.valid |-> stopped_i)
@@ -681,6 +675,12 @@ module macl_sig_csr
                count_q[0] <= Capacity[0] && count_q[1] <= Capacity[1] && count_q[2] <= Capacity[2])
 
 `ifdef MACL_ASSERTIONS_ON
+  // Checked outside reset, which would otherwise disable it
+  logic axi_quiet;
+  assign axi_quiet = !s_axi_awready_o && !s_axi_wready_o && !s_axi_arready_o && !s_axi_bvalid_o
+      && !s_axi_rvalid_o;
+  `MACL_ASSERT_CLK(NoTransferInReset_A, !rst_ni |-> axi_quiet && !irq_o, clk_i, 1'b1)
+
   // Outstanding requests counted from the port handshakes alone
   logic [1:0] aw_open_q;
   logic [1:0] w_open_q;

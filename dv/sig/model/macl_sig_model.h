@@ -238,6 +238,8 @@ void macl_sig_hash(const uint8_t *key, int key_length, uint64_t seed, uint32_t *
 
 /* Builds one class into table; returns 0 or nonzero with a message */
 int macl_sig_build_table(int cls, const macl_sig_t *sigs, int count, macl_sig_table_t *table);
+int macl_sig_table_index_of(const macl_sig_table_t *table, int cls, const uint8_t *key);
+unsigned int macl_sig_entry_word(const macl_sig_t *sig, int word);
 
 /* Independent hash: bytewise table CRCs, S-box from the GF(2^8) inverse */
 void macl_sig_check_hash(const uint8_t *key, int key_length, uint64_t seed, uint32_t *crc_a,

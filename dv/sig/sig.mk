@@ -1,0 +1,48 @@
+# ============================================================================
+# sig.mk
+# Signature matcher top-level bench with the reference model
+# ============================================================================
+
+SIG_TB_SRCS := dv/sig/tb/macl_sig_tb_if.sv dv/sig/tb/macl_sig_tb_pkg.sv dv/sig/tb/tb_sig.sv
+
+BENCHES   += sig
+sig_TOP   := tb_sig
+sig_SRCS   = -f rtl/sig/sig.f $(SIG_MODEL_PKG) $(SIG_TB_SRCS) \
+             $(SIG_MODEL_SRCS) +incdir+dv/sig/tb -CFLAGS -I$(CURDIR)/dv/sig/model
+sig_FLAGS := -Wno-MULTIDRIVEN
+sig_DEPS   = dv/sig/tb/tb_sig_tests.svh dv/sig/model/macl_sig_model.h
+
+# Sets, traffic and sequences
+TESTS += sig:random_full:101
+TESTS += sig:structured_counter:102
+TESTS += sig:structured_ascii:103
+TESTS += sig:structured_prefix:104
+TESTS += sig:lanes:105
+TESTS += sig:edges:106
+TESTS += sig:suffix:107
+TESTS += sig:near_miss:108
+TESTS += sig:every_offset:109
+TESTS += sig:boundary:110
+TESTS += sig:short_packets:111
+TESTS += sig:framing:112
+TESTS += sig:oversize:113
+TESTS += sig:idle_gaps:114
+TESTS += sig:backpressure:115
+TESTS += sig:disable_reload:116
+
+# Registers, tables, reset and interrupt
+TESTS += sig:busy_traffic:117
+TESTS += sig:busy_idle:118
+TESTS += sig:readback:119
+TESTS += sig:register_errors:120
+TESTS += sig:reset_traffic:121
+TESTS += sig:reset_first_cycle:122
+TESTS += sig:random_init:123
+TESTS += sig:random_init:124
+TESTS += sig:irq_counters:125
+
+# Targets
+TESTS += sig:latency:126
+TESTS += sig:throughput:127
+TESTS += sig:records:128
+TESTS += sig:slack_burst:129

@@ -11,6 +11,7 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 
 RTL_F     := rtl/macl.f
+SIG_F     := rtl/sig/sig.f
 MODELS_F  := rtl/models/models.f
 WAIVERS   := rtl/lint/verilator_waivers.vlt
 
@@ -56,7 +57,7 @@ OFFLINE_TESTS :=
 include $(sort $(wildcard dv/*.mk dv/*/*.mk dv/*/*/*.mk))
 
 define BENCH_RULES
-$(BUILD)/sim/$(1)/V$($(1)_TOP): $$(shell cat $(RTL_F) rtl/*/*.f 2>/dev/null | grep -v '^[-+]') $$(filter-out -% +%,$$($(1)_SRCS)) $$($(1)_DEPS)
+$(BUILD)/sim/$(1)/V$($(1)_TOP): $$(shell cat $(RTL_F) rtl/*/*.f rtl/sig/*/*.f 2>/dev/null | grep -v '^[-+]') $$(filter-out -% +%,$$($(1)_SRCS)) $$($(1)_DEPS)
 	@mkdir -p $(BUILD)/sim/$(1)
 	$(VERILATOR) $(SIM_FLAGS) $$($(1)_FLAGS) --top-module $($(1)_TOP) \
 	  --Mdir $(BUILD)/sim/$(1) -o V$($(1)_TOP) $$($(1)_SRCS) > $(BUILD)/sim/$(1)/build.log 2>&1 \
@@ -84,7 +85,8 @@ coverage:
 	@dv/coverage/coverage.py --build $(BUILD) $(TESTS)
 
 # ----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on each shipped file list
+# Lint: Verilator -Wall and slang on each shipped file list, C syntax of the
+# register header that no test includes
 # ----------------------------------------------------------------------------
 lint:
 	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(RTL_F) --top-module macl_top
@@ -92,14 +94,19 @@ lint:
 	$(VERILATOR) --lint-only -Wall $(WAIVERS) +incdir+rtl/include -f $(MODELS_F) --top-module fakeregfile_64x64
 	$(VERILATOR) --lint-only -Wall $(WAIVERS) +incdir+rtl/include -f $(MODELS_F) --top-module fakeram7_2048x39
 	$(SLANG) -q -I rtl/include -f $(MODELS_F)
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(SIG_F) --top-module macl_sig_top
+	$(SLANG) -q --top macl_sig_top -f $(SIG_F)
+	$(CC) -std=c99 -Wall -Wextra -Wpedantic -Werror -fsyntax-only -x c sw/macl_sig_regs.h
 
 # ----------------------------------------------------------------------------
-# Elaboration in Yosys: shipped and formal-size builds
+# Elaboration in Yosys: shipped and formal-size builds of both blocks
 # ----------------------------------------------------------------------------
 elab:
 	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/formal.log -c syn/elab.tcl -- formal
-	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/shipped.log -c syn/elab.tcl -- shipped
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/formal.log -c syn/elab.tcl -- macl_top formal
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/shipped.log -c syn/elab.tcl -- macl_top shipped
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/sig_formal.log -c syn/elab.tcl -- macl_sig_top formal
+	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/sig_shipped.log -c syn/elab.tcl -- macl_sig_top shipped
 
 # ----------------------------------------------------------------------------
 # Synthesis and timing (OpenROAD flow, ASAP7), outside CI

@@ -1,6 +1,6 @@
 # ============================================================================
 # elab.tcl
-# Yosys elaboration check of the shipped and formal-size builds
+# Yosys elaboration check of one block and build
 # ============================================================================
 
 yosys -import
@@ -8,13 +8,30 @@ yosys -import
 # ----------------------------------------------------------------------------
 # Build selection
 # ----------------------------------------------------------------------------
-set build [lindex $argv 0]
+# Arguments: the block (macl_top or macl_sig_top) and the build (shipped or
+# formal)
+lassign $argv top build
+switch -- $top {
+  macl_top {
+    set file_list rtl/macl.f
+    set formal_params {-G RulesPerModule=2 -G V4Strides=3 -G V6Strides=6 -G BubbleSpacing=4
+                       -G QueueDepth=4}
+  }
+  macl_sig_top {
+    set file_list rtl/sig/sig.f
+    set formal_params {-G BeatBytes=2 -G Class0Capacity=4 -G Class1Capacity=4
+                       -G Class2Capacity=4}
+  }
+  default {
+    error "unknown block '$top', expected macl_top or macl_sig_top"
+  }
+}
 switch -- $build {
   shipped {
     set params {}
   }
   formal {
-    set params {-G RulesPerModule=2 -G V4Strides=3 -G V6Strides=6 -G BubbleSpacing=4 -G QueueDepth=4}
+    set params $formal_params
   }
   default {
     error "unknown build '$build', expected shipped or formal"
@@ -26,10 +43,10 @@ switch -- $build {
 # ----------------------------------------------------------------------------
 # The macros stay black boxes as in synthesis. Their simulation models
 # return X on a read collision and would show up as undriven below.
-read_slang -D SYNTHESIS --ignore-assertions {*}$params --top macl_top \
-  -f rtl/macl.f -f rtl/models/models.f \
+read_slang -D SYNTHESIS --ignore-assertions {*}$params --top $top \
+  -f $file_list -f rtl/models/models.f \
   --blackboxed-module fakeregfile_64x64 --blackboxed-module fakeram7_2048x39
-hierarchy -check -top macl_top
+hierarchy -check -top $top
 yosys proc
 flatten
 opt_clean

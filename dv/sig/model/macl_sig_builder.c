@@ -106,9 +106,25 @@ static uint32_t bucket_of(uint32_t hash_a, int buckets) {
   return bits == 0 ? 0 : hash_a >> (32 - bits);
 }
 
+/* Every bucket starts its search at its own point, so that built pilots use
+ * both displacement bytes and not only the small values. */
+static uint32_t search_start(uint64_t seed, int bucket) {
+  uint64_t z = seed + 0x9E3779B97F4A7C15ull * (uint64_t)(bucket + 1);
+  z = (z ^ (z >> 33)) * 0xFF51AFD7ED558CCDull;
+  z = (z ^ (z >> 33)) * 0xC4CEB9FE1A85EC53ull;
+  return (uint32_t)(z >> 48);
+}
+
+static int pilot_limit = MACL_SIG_PILOTS;
+
+void macl_sig_build_pilot_limit(int limit) {
+  pilot_limit = limit < 1 || limit > MACL_SIG_PILOTS ? MACL_SIG_PILOTS : limit;
+}
+
 static int place(const key_hash_t *hashes, const int *members, int size, int count,
-                 uint8_t *used, int *slots) {
-  for (uint32_t pilot = 0; pilot < MACL_SIG_PILOTS; pilot++) {
+                 uint32_t start, const uint8_t *used, int *slots) {
+  for (int step = 0; step < pilot_limit; step++) {
+    uint32_t pilot = (start + (uint32_t)step) & 0xFFFFu;
     uint32_t d0 = pilot & 0xFF;
     uint32_t d1 = pilot >> 8;
     int j;
@@ -179,7 +195,7 @@ static int attempt_build(int cls, const macl_sig_t *sigs, int count, uint64_t se
     int pilot;
     if (bucket_size[b] == 0) break;
     for (int m = first[b]; m >= 0; m = next[m]) members[size++] = m;
-    pilot = place(hashes, members, size, count, used, slots);
+    pilot = place(hashes, members, size, count, search_start(seed, b), used, slots);
     if (pilot < 0) return -1;
     table->pilot[b] = (uint16_t)pilot;
     for (int j = 0; j < size; j++) {

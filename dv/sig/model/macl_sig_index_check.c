@@ -165,7 +165,7 @@ static void check_entry(int cls, const macl_sig_t *sig, int sig_index, int entry
   if ((int)(meta & 0xFFFF) != (sig->id & 0xFFFF)) {
     fault(faults, cls, "entry ID differs from its signature", entry_index, sig_index);
   }
-  for (int b = 0; b < MACL_SIG_MAX_BYTES; b++) {
+  for (int b = 0; b < MACL_SIG_MODEL_MAX_BYTES; b++) {
     unsigned int stored = (words[b / 4] >> (8 * (b % 4))) & 0xFFu;
     unsigned int expected = b < sig->length ? sig->bytes[sig->length - 1 - b] : 0u;
     if (stored != expected) {

@@ -131,10 +131,10 @@ static int power_of_two(int value) {
 int macl_sig_config(int beat_bytes, int cap0, int cap1, int cap2) {
   int caps[MACL_SIG_CLASSES] = {cap0, cap1, cap2};
   ensure_state();
-  if (!power_of_two(beat_bytes) || beat_bytes > MACL_SIG_MAX_BEAT) return MACL_SIG_ERR_CONFIG;
+  if (!power_of_two(beat_bytes) || beat_bytes > MACL_SIG_MAX_BEAT) return MACL_SIG_MODEL_ERR_CONFIG;
   for (int cls = 0; cls < MACL_SIG_CLASSES; cls++) {
     if (!power_of_two(caps[cls]) || caps[cls] < 4 || caps[cls] > MACL_SIG_MAX_CAP) {
-      return MACL_SIG_ERR_CONFIG;
+      return MACL_SIG_MODEL_ERR_CONFIG;
     }
   }
   state->beat_bytes = beat_bytes;
@@ -154,13 +154,13 @@ int macl_sig_beat_bytes(void) {
   return state->beat_bytes;
 }
 
-int macl_sig_capacity(int cls) {
+int macl_sig_class_capacity(int cls) {
   ensure_state();
   return valid_class(cls) ? state->capacity[cls] : 0;
 }
 
-int macl_sig_buckets(int cls) {
-  return macl_sig_capacity(cls) / 4;
+int macl_sig_class_buckets(int cls) {
+  return macl_sig_class_capacity(cls) / 4;
 }
 
 int macl_sig_key_length(int cls) {
@@ -201,8 +201,8 @@ static int add_signature(const uint8_t *bytes, int length, int id, int report) {
   int cls = macl_sig_class_of_length(length);
   int other;
   macl_sig_t *sig;
-  if (cls < 0) return MACL_SIG_ERR_LENGTH;
-  if (state->size[cls] >= state->capacity[cls]) return MACL_SIG_ERR_FULL;
+  if (cls < 0) return MACL_SIG_MODEL_ERR_LENGTH;
+  if (state->size[cls] >= state->capacity[cls]) return MACL_SIG_MODEL_ERR_FULL;
   other = find_key(cls, bytes + length - key_lengths[cls]);
   if (other >= 0) {
     state->rejected++;
@@ -212,7 +212,7 @@ static int add_signature(const uint8_t *bytes, int length, int id, int report) {
               "signature %d (ID %d)\n",
               cls, id & 0xFFFF, other, state->set[cls][other].id);
     }
-    return MACL_SIG_ERR_DUPLICATE;
+    return MACL_SIG_MODEL_ERR_DUPLICATE;
   }
   sig = &state->set[cls][state->size[cls]++];
   memset(sig, 0, sizeof(*sig));
@@ -223,9 +223,9 @@ static int add_signature(const uint8_t *bytes, int length, int id, int report) {
 }
 
 int macl_sig_set_add(const int *bytes, int length, int id) {
-  uint8_t data[MACL_SIG_MAX_BYTES];
+  uint8_t data[MACL_SIG_MODEL_MAX_BYTES];
   ensure_state();
-  if (length < 4 || length > MACL_SIG_MAX_BYTES) return MACL_SIG_ERR_LENGTH;
+  if (length < 4 || length > MACL_SIG_MODEL_MAX_BYTES) return MACL_SIG_MODEL_ERR_LENGTH;
   for (int i = 0; i < length; i++) data[i] = (uint8_t)bytes[i];
   return add_signature(data, length, id, 1);
 }
@@ -314,9 +314,9 @@ int macl_sig_set_generate(int kind, int cls, int count, long long seed) {
   int attempts = 0;
   ensure_state();
 
-  if (!valid_class(cls) || kind < 0 || kind >= MACL_SIG_KINDS) return MACL_SIG_ERR_ARG;
+  if (!valid_class(cls) || kind < 0 || kind >= MACL_SIG_KINDS) return MACL_SIG_MODEL_ERR_ARG;
   if (count < 0) count = state->capacity[cls] - state->size[cls];
-  if (count > state->capacity[cls] - state->size[cls]) return MACL_SIG_ERR_FULL;
+  if (count > state->capacity[cls] - state->size[cls]) return MACL_SIG_MODEL_ERR_FULL;
   if (kind == MACL_SIG_KIND_PREFIX) value %= 36 * 36 * 36;
 
   id_used = (uint8_t *)calloc(65536, 1);
@@ -325,7 +325,7 @@ int macl_sig_set_generate(int kind, int cls, int count, long long seed) {
   }
 
   while (added < count) {
-    uint8_t bytes[MACL_SIG_MAX_BYTES];
+    uint8_t bytes[MACL_SIG_MODEL_MAX_BYTES];
     int span = max_lengths[cls] - min_lengths[cls] + 1;
     int length = min_lengths[cls] + (int)(splitmix64(&rng) % (uint64_t)span);
     int id;
@@ -424,9 +424,9 @@ unsigned int macl_sig_table_entry_word(int cls, int index, int word) {
 }
 
 int macl_sig_lookup_index(int cls, const int *bytes, int length) {
-  uint8_t key[MACL_SIG_MAX_BYTES];
+  uint8_t key[MACL_SIG_MODEL_MAX_BYTES];
   const macl_sig_table_t *table = macl_sig_table(cls);
-  if (!table || length < key_lengths[cls] || length > MACL_SIG_MAX_BYTES) return -1;
+  if (!table || length < key_lengths[cls] || length > MACL_SIG_MODEL_MAX_BYTES) return -1;
   for (int i = 0; i < key_lengths[cls]; i++) {
     key[i] = (uint8_t)bytes[length - key_lengths[cls] + i];
   }

@@ -31,11 +31,11 @@
  *   int  macl_sig_config(int beat_bytes, int cap0, int cap1, int cap2)
  *        Selects the build and clears the set, the tables and the model.
  *        beat_bytes is 1, 2, 4 or 8; each capacity a power of two from 4 to
- *        2,048. Returns 0, or MACL_SIG_ERR_CONFIG with nothing changed. The
+ *        2,048. Returns 0, or MACL_SIG_MODEL_ERR_CONFIG with nothing changed. The
  *        state starts in the shipped build (8, 1024, 2048, 1024).
  *   int  macl_sig_beat_bytes()
- *   int  macl_sig_capacity(int cls)        C of the class
- *   int  macl_sig_buckets(int cls)         C / 4
+ *   int  macl_sig_class_capacity(int cls)  C of the class
+ *   int  macl_sig_class_buckets(int cls)   C / 4
  *   int  macl_sig_key_length(int cls)      4, 8, 16
  *   int  macl_sig_min_length(int cls)      4, 8, 16
  *   int  macl_sig_max_length(int cls)      7, 15, 32
@@ -49,9 +49,9 @@
  *        Appends signature s[0..length-1] = bytes[0..length-1] (stream order,
  *        low 8 bits of each int) with the 16-bit id. The class follows from
  *        the length. Returns the class, or a negative code:
- *          MACL_SIG_ERR_LENGTH     length outside 4 to 32
- *          MACL_SIG_ERR_FULL       the class holds its capacity already
- *          MACL_SIG_ERR_DUPLICATE  a signature of the class has the same key
+ *          MACL_SIG_MODEL_ERR_LENGTH     length outside 4 to 32
+ *          MACL_SIG_MODEL_ERR_FULL       the class holds its capacity already
+ *          MACL_SIG_MODEL_ERR_DUPLICATE  a signature of the class has the same key
  *                                  (last L bytes); reported on stderr and
  *                                  counted by macl_sig_set_rejected
  *   int  macl_sig_set_generate(int kind, int cls, int count, longint seed)
@@ -69,8 +69,8 @@
  *          MACL_SIG_KIND_PREFIX   every signature of the class shares all
  *                                 but its last three bytes with a long fixed
  *                                 string; the tail counts in base 36
- *        Returns the number added, or a negative code (MACL_SIG_ERR_ARG for
- *        a bad kind or class, MACL_SIG_ERR_FULL when the class has no room
+ *        Returns the number added, or a negative code (MACL_SIG_MODEL_ERR_ARG for
+ *        a bad kind or class, MACL_SIG_MODEL_ERR_FULL when the class has no room
  *        for count).
  *   int  macl_sig_set_size(int cls)
  *   int  macl_sig_set_length(int cls, int index)
@@ -83,7 +83,8 @@
  * ----------------------------------------------------------------------------
  *   int  macl_sig_build(int cls)
  *        Builds the class's tables from its set: n = set size, seeds from a
- *        fixed sequence, buckets largest first, pilots 0 to 65,535 in order.
+ *        fixed sequence (0 first), buckets largest first, all 65,536 pilots
+ *        of a bucket in order from a start point drawn from seed and bucket.
  *        Every successful build is checked by the independent index check.
  *        Returns 0, or nonzero after a message on stderr when no seed of
  *        MACL_SIG_MAX_SEEDS works or the check fails. A class with n = 0
@@ -146,7 +147,7 @@ extern "C" {
 #endif
 
 #define MACL_SIG_CLASSES     3
-#define MACL_SIG_MAX_BYTES   32
+#define MACL_SIG_MODEL_MAX_BYTES   32
 #define MACL_SIG_MAX_CAP     2048
 #define MACL_SIG_MAX_BEAT    8
 #define MACL_SIG_MAX_SEEDS   64
@@ -160,11 +161,11 @@ extern "C" {
 #define MACL_SIG_KIND_PREFIX  3
 #define MACL_SIG_KINDS        4
 
-#define MACL_SIG_ERR_LENGTH    (-1)
-#define MACL_SIG_ERR_FULL      (-2)
-#define MACL_SIG_ERR_DUPLICATE (-3)
-#define MACL_SIG_ERR_ARG       (-4)
-#define MACL_SIG_ERR_CONFIG    (-5)
+#define MACL_SIG_MODEL_ERR_LENGTH    (-1)
+#define MACL_SIG_MODEL_ERR_FULL      (-2)
+#define MACL_SIG_MODEL_ERR_DUPLICATE (-3)
+#define MACL_SIG_MODEL_ERR_ARG       (-4)
+#define MACL_SIG_MODEL_ERR_CONFIG    (-5)
 
 #define MACL_SIG_STAT_PACKETS  0
 #define MACL_SIG_STAT_MATCHES  1
@@ -174,8 +175,8 @@ extern "C" {
 /* Build */
 int macl_sig_config(int beat_bytes, int cap0, int cap1, int cap2);
 int macl_sig_beat_bytes(void);
-int macl_sig_capacity(int cls);
-int macl_sig_buckets(int cls);
+int macl_sig_class_capacity(int cls);
+int macl_sig_class_buckets(int cls);
 int macl_sig_key_length(int cls);
 int macl_sig_min_length(int cls);
 int macl_sig_max_length(int cls);
@@ -217,7 +218,7 @@ int macl_sig_model_popped(int which);
  * C only: hash, builder internals and the independent check
  * ------------------------------------------------------------------------- */
 typedef struct {
-  uint8_t bytes[MACL_SIG_MAX_BYTES];
+  uint8_t bytes[MACL_SIG_MODEL_MAX_BYTES];
   int length;
   int id;
 } macl_sig_t;
@@ -238,6 +239,8 @@ void macl_sig_hash(const uint8_t *key, int key_length, uint64_t seed, uint32_t *
 
 /* Builds one class into table; returns 0 or nonzero with a message */
 int macl_sig_build_table(int cls, const macl_sig_t *sigs, int count, macl_sig_table_t *table);
+/* Pilots tried per bucket, for tests of the seed retry (65,536 by default) */
+void macl_sig_build_pilot_limit(int limit);
 int macl_sig_table_index_of(const macl_sig_table_t *table, int cls, const uint8_t *key);
 unsigned int macl_sig_entry_word(const macl_sig_t *sig, int word);
 

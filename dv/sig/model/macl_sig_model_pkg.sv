@@ -40,8 +40,8 @@ package macl_sig_model_pkg;
     input int cap2
   );
   import "DPI-C" function int macl_sig_beat_bytes();
-  import "DPI-C" function int macl_sig_capacity(input int cls);
-  import "DPI-C" function int macl_sig_buckets(input int cls);
+  import "DPI-C" function int macl_sig_class_capacity(input int cls);
+  import "DPI-C" function int macl_sig_class_buckets(input int cls);
   import "DPI-C" function int macl_sig_key_length(input int cls);
   import "DPI-C" function int macl_sig_min_length(input int cls);
   import "DPI-C" function int macl_sig_max_length(input int cls);

@@ -155,14 +155,14 @@ static void test_set_rules(void) {
 
   macl_sig_config(8, 1024, 2048, 1024);
   add_text("abcd", 1, 0);
-  add_text("xabcd", 2, MACL_SIG_ERR_DUPLICATE);
-  add_text("abc", 3, MACL_SIG_ERR_LENGTH);
-  add_text("0123456789abcdef0123456789abcdefX", 4, MACL_SIG_ERR_LENGTH);
-  add_text("zzzabcd", 5, MACL_SIG_ERR_DUPLICATE);
+  add_text("xabcd", 2, MACL_SIG_MODEL_ERR_DUPLICATE);
+  add_text("abc", 3, MACL_SIG_MODEL_ERR_LENGTH);
+  add_text("0123456789abcdef0123456789abcdefX", 4, MACL_SIG_MODEL_ERR_LENGTH);
+  add_text("zzzabcd", 5, MACL_SIG_MODEL_ERR_DUPLICATE);
   add_text("zzzabcde", 6, 1);
-  add_text("yzzzabcde", 7, MACL_SIG_ERR_DUPLICATE);
+  add_text("yzzzabcde", 7, MACL_SIG_MODEL_ERR_DUPLICATE);
   add_text("0123456789abcdef", 8, 2);
-  add_text("X0123456789abcdef", 9, MACL_SIG_ERR_DUPLICATE);
+  add_text("X0123456789abcdef", 9, MACL_SIG_MODEL_ERR_DUPLICATE);
   add_text("X0123456789abcdeg", 10, 2);
   CHECK(macl_sig_set_size(0) == 1 && macl_sig_set_size(1) == 1 && macl_sig_set_size(2) == 2,
         "set sizes %d %d %d", macl_sig_set_size(0), macl_sig_set_size(1), macl_sig_set_size(2));
@@ -172,11 +172,11 @@ static void test_set_rules(void) {
   macl_sig_config(2, 4, 4, 4);
   CHECK(macl_sig_set_generate(MACL_SIG_KIND_RANDOM, 0, -1, 1) == 4, "formal fill");
   for (int i = 0; i < 32; i++) bytes[i] = 0x41 + i;
-  CHECK(macl_sig_set_add(bytes, 5, 99) == MACL_SIG_ERR_FULL, "add to a full class");
-  CHECK(macl_sig_set_generate(MACL_SIG_KIND_RANDOM, 0, 1, 2) == MACL_SIG_ERR_FULL,
+  CHECK(macl_sig_set_add(bytes, 5, 99) == MACL_SIG_MODEL_ERR_FULL, "add to a full class");
+  CHECK(macl_sig_set_generate(MACL_SIG_KIND_RANDOM, 0, 1, 2) == MACL_SIG_MODEL_ERR_FULL,
         "generate into a full class");
-  CHECK(macl_sig_config(3, 4, 4, 4) == MACL_SIG_ERR_CONFIG, "beat width 3 taken");
-  CHECK(macl_sig_config(8, 4, 4096, 4) == MACL_SIG_ERR_CONFIG, "capacity 4096 taken");
+  CHECK(macl_sig_config(3, 4, 4, 4) == MACL_SIG_MODEL_ERR_CONFIG, "beat width 3 taken");
+  CHECK(macl_sig_config(8, 4, 4096, 4) == MACL_SIG_MODEL_ERR_CONFIG, "capacity 4096 taken");
 
   /* Generated structured keys are unique, so regenerating them is refused */
   macl_sig_config(8, 1024, 2048, 1024);
@@ -196,6 +196,7 @@ static void test_set_rules(void) {
     sigs[i].bytes[3] = (uint8_t)i;
   }
   printf("expected error follows\n");
+  fflush(stdout);
   CHECK(macl_sig_build_table(0, sigs, 5, &table) != 0, "build above capacity passed");
 }
 
@@ -215,6 +216,8 @@ static int check_set_shape(int cls) {
 
 static void test_builds(int beat_bytes, int cap0, int cap1, int cap2) {
   static const int loads[2] = {100, 70};
+  int pilots = 0;
+  int pilots_high = 0;
   printf("build %d-byte beats, capacities %d %d %d\n", beat_bytes, cap0, cap1, cap2);
   printf("  %-8s %-5s %21s %21s %21s %8s\n", "kind", "load", "class 0 n/seeds/ms",
          "class 1 n/seeds/ms", "class 2 n/seeds/ms", "rejected");
@@ -223,7 +226,7 @@ static void test_builds(int beat_bytes, int cap0, int cap1, int cap2) {
       char cells[3][32];
       macl_sig_config(beat_bytes, cap0, cap1, cap2);
       for (int cls = 0; cls < 3; cls++) {
-        int count = macl_sig_capacity(cls) * loads[l] / 100;
+        int count = macl_sig_class_capacity(cls) * loads[l] / 100;
         int added = macl_sig_set_generate(kind, cls, count, 1000 * kind + 10 * l + cls);
         CHECK(added == count, "%s class %d generated %d of %d", kind_names[kind], cls, added,
               count);
@@ -239,11 +242,85 @@ static void test_builds(int beat_bytes, int cap0, int cap1, int cap2) {
         CHECK(macl_sig_table_count(cls) == macl_sig_set_size(cls), "count differs");
         snprintf(cells[cls], sizeof(cells[cls]), "%d/%d/%.1f", macl_sig_set_size(cls),
                  macl_sig_build_seeds(cls), ms);
+        for (int b = 0; b < macl_sig_class_buckets(cls); b++) {
+          pilots_high += macl_sig_table_pilot(cls, b) >= 256;
+          pilots++;
+        }
       }
       printf("  %-8s %3d %% %21s %21s %21s %8d\n", kind_names[kind], loads[l], cells[0], cells[1],
              cells[2], macl_sig_set_rejected());
     }
   }
+  printf("  pilots with d1 above 0: %d of %d\n", pilots_high, pilots);
+  if (pilots >= 1000) CHECK(pilots_high > pilots / 2, "pilots mostly below 256");
+}
+
+/* Seed retry and the loud failure, with the pilot search cut short */
+static void test_retry(void) {
+  int retried = 0;
+  macl_sig_build_pilot_limit(1);
+  for (int set = 0; set < 8; set++) {
+    macl_sig_config(2, 4, 4, 4);
+    for (int cls = 0; cls < 3; cls++) macl_sig_set_generate(MACL_SIG_KIND_RANDOM, cls, -1, set);
+    for (int cls = 0; cls < 3; cls++) {
+      if (macl_sig_build(cls) == 0) {
+        retried += macl_sig_build_seeds(cls) > 1;
+      } else {
+        CHECK(macl_sig_build_seeds(cls) == MACL_SIG_MAX_SEEDS, "gave up after %d seeds",
+              macl_sig_build_seeds(cls));
+      }
+    }
+  }
+  CHECK(retried > 0, "no build needed a second seed");
+  printf("with one pilot per bucket, %d formal builds succeeded after a retry\n", retried);
+
+  macl_sig_config(8, 1024, 2048, 1024);
+  macl_sig_set_generate(MACL_SIG_KIND_RANDOM, 1, -1, 3);
+  printf("expected error follows\n");
+  fflush(stdout);
+  CHECK(macl_sig_build(1) != 0, "full class 1 built with one pilot per bucket");
+  CHECK(macl_sig_build_seeds(1) == MACL_SIG_MAX_SEEDS && macl_sig_table_count(1) == 0,
+        "failed build left seeds %d count %d", macl_sig_build_seeds(1), macl_sig_table_count(1));
+  macl_sig_build_pilot_limit(0);
+  CHECK(macl_sig_build(1) == 0, "full class 1 build after the limit is lifted");
+}
+
+/* The index check finds tables that are wrong */
+static void test_check_faults(void) {
+  macl_sig_table_t table;
+  const macl_sig_t *sigs;
+  int count;
+  int swap;
+  macl_sig_config(8, 1024, 2048, 1024);
+  macl_sig_set_generate(MACL_SIG_KIND_PREFIX, 0, -1, 9);
+  CHECK(macl_sig_build(0) == 0, "prefix build");
+  sigs = macl_sig_set_entry(0, 0);
+  count = macl_sig_set_size(0);
+  printf("expected errors follow\n");
+  fflush(stdout);
+
+  table = *macl_sig_table(0);
+  CHECK(macl_sig_index_check(0, sigs, count, &table) == 0, "built table fails the check");
+  swap = table.slot[10];
+  table.slot[10] = table.slot[11];
+  table.slot[11] = swap;
+  CHECK(macl_sig_index_check(0, sigs, count, &table) == 4, "swapped entries pass the check");
+
+  table = *macl_sig_table(0);
+  table.slot[count - 1] = -1;
+  CHECK(macl_sig_index_check(0, sigs, count, &table) >= 2, "missing entry passes the check");
+
+  table = *macl_sig_table(0);
+  table.seed ^= 1u << 20;
+  CHECK(macl_sig_index_check(0, sigs, count, &table) > count / 2, "other seed passes the check");
+
+  table = *macl_sig_table(0);
+  table.pilot[5] ^= 0x0100;
+  CHECK(macl_sig_index_check(0, sigs, count, &table) > 0, "changed pilot passes the check");
+
+  table = *macl_sig_table(0);
+  table.count = count - 1;
+  CHECK(macl_sig_index_check(0, sigs, count, &table) > 0, "short count passes the check");
 }
 
 /* Every index of the built tables is written and every signature found */
@@ -621,6 +698,8 @@ int main(void) {
   test_hash();
   test_set_rules();
   test_table_words();
+  test_retry();
+  test_check_faults();
   test_builds(8, 1024, 2048, 1024);
   test_builds(2, 4, 4, 4);
   test_packets(0);

@@ -1,1 +1,3 @@
+rtl/sig/hash/macl_sig_crc.sv
+rtl/sig/hash/macl_sig_sbox.sv
 rtl/sig/hash/macl_sig_hash.sv

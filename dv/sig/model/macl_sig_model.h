@@ -50,28 +50,33 @@
  *        low 8 bits of each int) with the 16-bit id. The class follows from
  *        the length. Returns the class, or a negative code:
  *          MACL_SIG_MODEL_ERR_LENGTH     length outside 4 to 32
- *          MACL_SIG_MODEL_ERR_FULL       the class holds its capacity already
- *          MACL_SIG_MODEL_ERR_DUPLICATE  a signature of the class has the same key
- *                                  (last L bytes); reported on stderr and
- *                                  counted by macl_sig_set_rejected
+ *          MACL_SIG_MODEL_ERR_FULL       the class holds its capacity
+ *          MACL_SIG_MODEL_ERR_DUPLICATE  a signature of the class has the
+ *                                        same key (last L bytes); reported on
+ *                                        stderr, counted by
+ *                                        macl_sig_set_rejected
  *   int  macl_sig_set_generate(int kind, int cls, int count, longint seed)
  *        Appends count signatures of the kind to the class (count < 0 fills
  *        the class to capacity). Lengths are spread over the class's range
  *        and IDs are drawn so that no two signatures of the set share one.
  *        A drawn signature whose key is taken is rejected (counted) and
- *        drawn again. Kinds:
+ *        drawn again, or for the structured kinds skipped. The seed draws
+ *        lengths, IDs and random bytes, and for the structured kinds it is
+ *        also the counter's first value, so seed 0 gives the keys "0000" to
+ *        "1023" in a full ASCII class 0. Kinds:
  *          MACL_SIG_KIND_RANDOM   random bytes
  *          MACL_SIG_KIND_COUNTER  key is a big-endian counter of L bytes
- *                                 from a seeded base, after a fixed prefix
+ *                                 (the upper 8 bytes 0 in class 2) after a
+ *                                 fixed prefix
  *          MACL_SIG_KIND_ASCII    key is "%04d" (class 0), "%08d" (class 1)
- *                                 or "/cgi-bin/x%06d" (class 2) of a counter
- *                                 from a seeded base
- *          MACL_SIG_KIND_PREFIX   every signature of the class shares all
- *                                 but its last three bytes with a long fixed
- *                                 string; the tail counts in base 36
- *        Returns the number added, or a negative code (MACL_SIG_MODEL_ERR_ARG for
- *        a bad kind or class, MACL_SIG_MODEL_ERR_FULL when the class has no room
- *        for count).
+ *                                 or "/cgi-bin/x%06d" (class 2) of the
+ *                                 counter, after a fixed prefix
+ *          MACL_SIG_KIND_PREFIX   every signature of the class is a prefix
+ *                                 of one long fixed string up to its last
+ *                                 three bytes, which count in base 36
+ *        Returns the number added, or a negative code (MACL_SIG_MODEL_ERR_ARG
+ *        for a bad kind or class, MACL_SIG_MODEL_ERR_FULL when the class has
+ *        no room for count).
  *   int  macl_sig_set_size(int cls)
  *   int  macl_sig_set_length(int cls, int index)
  *   int  macl_sig_set_id(int cls, int index)
@@ -99,6 +104,8 @@
  *        to STAGE_BYTES7 (B[4k] in bits 7:0, B[i] = s[len-1-i], bytes from
  *        len up written 0), word 8 is STAGE_META (ID in 15:0, length in
  *        21:16). Returns 0 outside the built table.
+ *        The tables name signatures of the set, so a change to the set
+ *        calls for a new build before they are read again.
  *   int  macl_sig_table_slot(int cls, int index)
  *        Set index of the signature stored at the entry, -1 if none.
  *   int  macl_sig_lookup_index(int cls, int bytes[32], int length)
@@ -146,20 +153,20 @@
 extern "C" {
 #endif
 
-#define MACL_SIG_CLASSES     3
-#define MACL_SIG_MODEL_MAX_BYTES   32
-#define MACL_SIG_MAX_CAP     2048
-#define MACL_SIG_MAX_BEAT    8
-#define MACL_SIG_MAX_SEEDS   64
-#define MACL_SIG_PILOTS      65536
-#define MACL_SIG_MAX_PACKET  65535
-#define MACL_SIG_ENTRY_WORDS 9
+#define MACL_SIG_CLASSES             3
+#define MACL_SIG_MODEL_MAX_BYTES     32
+#define MACL_SIG_MAX_CAP             2048
+#define MACL_SIG_MAX_BEAT            8
+#define MACL_SIG_MAX_SEEDS           64
+#define MACL_SIG_PILOTS              65536
+#define MACL_SIG_MAX_PACKET          65535
+#define MACL_SIG_ENTRY_WORDS         9
 
-#define MACL_SIG_KIND_RANDOM  0
-#define MACL_SIG_KIND_COUNTER 1
-#define MACL_SIG_KIND_ASCII   2
-#define MACL_SIG_KIND_PREFIX  3
-#define MACL_SIG_KINDS        4
+#define MACL_SIG_KIND_RANDOM         0
+#define MACL_SIG_KIND_COUNTER        1
+#define MACL_SIG_KIND_ASCII          2
+#define MACL_SIG_KIND_PREFIX         3
+#define MACL_SIG_KINDS               4
 
 #define MACL_SIG_MODEL_ERR_LENGTH    (-1)
 #define MACL_SIG_MODEL_ERR_FULL      (-2)
@@ -167,10 +174,10 @@ extern "C" {
 #define MACL_SIG_MODEL_ERR_ARG       (-4)
 #define MACL_SIG_MODEL_ERR_CONFIG    (-5)
 
-#define MACL_SIG_STAT_PACKETS  0
-#define MACL_SIG_STAT_MATCHES  1
-#define MACL_SIG_STAT_FRAMING  2
-#define MACL_SIG_STAT_OVERSIZE 3
+#define MACL_SIG_STAT_PACKETS        0
+#define MACL_SIG_STAT_MATCHES        1
+#define MACL_SIG_STAT_FRAMING        2
+#define MACL_SIG_STAT_OVERSIZE       3
 
 /* Build */
 int macl_sig_config(int beat_bytes, int cap0, int cap1, int cap2);

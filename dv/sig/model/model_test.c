@@ -323,6 +323,41 @@ static void test_check_faults(void) {
   CHECK(macl_sig_index_check(0, sigs, count, &table) > 0, "short count passes the check");
 }
 
+/* Seeds tried over ten sets of every kind and load; set 0 of the structured
+ * kinds starts its counters at 0 ("0000" to "1023" in class 0) */
+static void test_statistics(void) {
+  static const int loads[2] = {100, 70};
+  printf("seeds tried over sets 0 to 9, shipped build\n");
+  printf("  %-8s %-5s %16s %16s %16s %9s\n", "kind", "load", "class 0 max/mean",
+         "class 1 max/mean", "class 2 max/mean", "max ms");
+  for (int kind = 0; kind < MACL_SIG_KINDS; kind++) {
+    for (int l = 0; l < 2; l++) {
+      int max_seeds[3] = {0, 0, 0};
+      int sum_seeds[3] = {0, 0, 0};
+      double max_ms = 0;
+      for (int set = 0; set < 10; set++) {
+        macl_sig_config(8, 1024, 2048, 1024);
+        for (int cls = 0; cls < 3; cls++) {
+          int count = macl_sig_class_capacity(cls) * loads[l] / 100;
+          double start;
+          double ms;
+          CHECK(macl_sig_set_generate(kind, cls, count, 1237 * set) == count, "generate");
+          start = now();
+          CHECK(macl_sig_build(cls) == 0, "%s set %d class %d build failed", kind_names[kind], set,
+                cls);
+          ms = 1000.0 * (now() - start);
+          if (ms > max_ms) max_ms = ms;
+          sum_seeds[cls] += macl_sig_build_seeds(cls);
+          if (macl_sig_build_seeds(cls) > max_seeds[cls]) max_seeds[cls] = macl_sig_build_seeds(cls);
+        }
+      }
+      printf("  %-8s %3d %% %12d/%.1f %12d/%.1f %12d/%.1f %9.1f\n", kind_names[kind], loads[l],
+             max_seeds[0], sum_seeds[0] / 10.0, max_seeds[1], sum_seeds[1] / 10.0, max_seeds[2],
+             sum_seeds[2] / 10.0, max_ms);
+    }
+  }
+}
+
 /* Every index of the built tables is written and every signature found */
 static void test_table_words(void) {
   int bytes[32];
@@ -702,6 +737,7 @@ int main(void) {
   test_check_faults();
   test_builds(8, 1024, 2048, 1024);
   test_builds(2, 4, 4, 4);
+  test_statistics();
   test_packets(0);
   test_packets(1);
   test_formal_beats();

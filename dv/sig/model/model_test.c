@@ -13,15 +13,15 @@
 static int failures;
 static int checks;
 
-#define CHECK(cond, ...)                        \
-  do {                                          \
-    checks++;                                   \
-    if (!(cond)) {                              \
-      failures++;                               \
+#define CHECK(cond, ...)                          \
+  do {                                            \
+    checks++;                                     \
+    if (!(cond)) {                                \
+      failures++;                                 \
       printf("FAIL %s:%d: ", __FILE__, __LINE__); \
-      printf(__VA_ARGS__);                      \
-      printf("\n");                             \
-    }                                           \
+      printf(__VA_ARGS__);                        \
+      printf("\n");                               \
+    }                                             \
   } while (0)
 
 static double now(void) {
@@ -139,7 +139,7 @@ static void test_hash(void) {
  * Signature sets
  * ------------------------------------------------------------------------- */
 static void add_text(const char *text, int id, int expected) {
-  int bytes[32];
+  int bytes[64];
   int length = (int)strlen(text);
   int status;
   for (int i = 0; i < length; i++) bytes[i] = (unsigned char)text[i];
@@ -396,18 +396,18 @@ static void feed(const uint8_t *data, long length, int tag, long bad_beat) {
   long beats = length / lanes + 1;
   if (length % lanes == 0 && length > 0) beats = length / lanes;
   for (long b = 0; b < beats; b++) {
-    long long word = 0;
+    unsigned long long word = 0;
     int keep = 0;
     int last = b == beats - 1;
     for (int i = 0; i < lanes; i++) {
       long offset = b * lanes + i;
       if (offset < length) {
-        word |= (long long)data[offset] << (8 * i);
+        word |= (unsigned long long)data[offset] << (8 * i);
         keep |= 1 << i;
       }
     }
     if (b == bad_beat) keep &= ~2;
-    macl_sig_model_beat(word, keep, last, b == 0 ? tag : tag + 1);
+    macl_sig_model_beat((long long)word, keep, last, b == 0 ? tag : tag + 1);
   }
 }
 

@@ -14,16 +14,25 @@ import subprocess
 import sys
 import time
 
-TABLE = "dv/mutants/mutants.tsv"
-TESTS = "dv/mutants/tests.txt"
 BUILD_TIMEOUT = 3600
 SIM_TIMEOUT = 900
 PROOF_TIMEOUT = 900
-TOP_LEVEL = {"top", "upd", "top_small", "upd_small"}
+TOP_LEVEL = {"top", "upd", "top_small", "upd_small", "sig", "sig_small"}
 TOPS = {}
 HEADER = "id\tfile\tline\told\tnew\ttest\n"
-CONTROL_UNITS = {"frontend", "update", "csr", "common"}
-SKIP_UNITS = {"pkg", "top", "include", "models", "lint"}
+
+# Each block keeps its own table. Units are the folders below its RTL root.
+BLOCKS = {
+    "acl": {"table": "dv/mutants/mutants.tsv", "tests": "dv/mutants/tests.txt", "root": "rtl",
+            "top": "macl_top", "list": "rtl/macl.f", "prefix": "m",
+            "control": {"frontend", "update", "csr", "common"},
+            "skip": {"pkg", "top", "include", "models", "lint", "sig"}},
+    "sig": {"table": "dv/sig/mutants/mutants.tsv", "tests": "dv/sig/mutants/tests.txt",
+            "root": "rtl/sig", "top": "macl_sig_top", "list": "rtl/sig/sig.f", "prefix": "s",
+            "control": {"frontend", "events", "csr"},
+            "skip": {"pkg", "top"}},
+}
+BLOCK = BLOCKS["acl"]
 SEED = "20261220"
 
 # fixed operator list, tried in this order on a drawn line
@@ -67,15 +76,24 @@ def file_candidates(path, first=1, last=None):
 def candidates(unit_class):
     """Logic lines of the units of one class."""
     lines = []
-    for unit in sorted(os.listdir("rtl")):
-        if unit in SKIP_UNITS or not os.path.isdir(os.path.join("rtl", unit)):
+    root = BLOCK["root"]
+    for unit in sorted(os.listdir(root)):
+        if unit in BLOCK["skip"] or not os.path.isdir(os.path.join(root, unit)):
             continue
-        if ("control" if unit in CONTROL_UNITS else "data") != unit_class:
+        if ("control" if unit in BLOCK["control"] else "data") != unit_class:
             continue
-        for name in sorted(os.listdir(os.path.join("rtl", unit))):
+        for name in sorted(os.listdir(os.path.join(root, unit))):
             if name.endswith(".sv"):
-                lines += file_candidates(os.path.join("rtl", unit, name))
+                lines += file_candidates(os.path.join(root, unit, name))
     return lines
+
+
+def block_of(row):
+    return next(block for block in BLOCKS.values() if block["prefix"] == row[0][0])
+
+
+def unit_of(path):
+    return os.path.relpath(path, BLOCK["root"]).split("/")[0]
 
 
 def pick(pool, count, seed):
@@ -89,18 +107,19 @@ def pick(pool, count, seed):
 
 def draw(pools, count, seed):
     """Append count rows from each pool, skipping lines already in the table."""
-    tests = dict(line.split()[:2] for line in open(TESTS) if line.strip() and not line.startswith("#"))
-    rows = open(TABLE).read().splitlines()[1:] if os.path.exists(TABLE) else []
+    tests = dict(line.split()[:2] for line in open(BLOCK["tests"])
+                 if line.strip() and not line.startswith("#"))
+    rows = open(BLOCK["table"]).read().splitlines()[1:] if os.path.exists(BLOCK["table"]) else []
     drawn = {(row.split("\t")[1], row.split("\t")[2]) for row in rows}
     next_id = max([int(row.split("\t")[0][1:]) for row in rows], default=0) + 1
     out = []
     for pool in pools:
         pool = [c for c in pool if (c[0], str(c[1])) not in drawn]
         for path, number, text in pick(pool, count, seed):
-            unit = path.split("/")[1]
-            out.append(f"m{next_id}\t{path}\t{number}\t{text}\t{mutate(text)}\t{tests[unit]}\n")
+            unit = unit_of(path)
+            out.append(f"{BLOCK['prefix']}{next_id}\t{path}\t{number}\t{text}\t{mutate(text)}\t{tests[unit]}\n")
             next_id += 1
-    with open(TABLE, "a") as table:
+    with open(BLOCK["table"], "a") as table:
         if not rows:
             table.write(HEADER)
         table.writelines(out)
@@ -179,7 +198,7 @@ def build_bench(copy, bench, jobs):
     return None if built.returncode == 0 else "does not build"
 
 
-def prove(row, copy):
+def prove(row, copy, block):
     """Run the row's eqy script on gold and the mutated copy."""
     path = row[1]
     proof = row[5].split(":", 1)[1].strip()
@@ -188,7 +207,7 @@ def prove(row, copy):
     config = config.replace("@GATE@", os.path.abspath(os.path.join(copy, path)))
     for tag, base in (("@GOLD_F@", os.getcwd()), ("@GATE_F@", os.path.abspath(copy))):
         listing = os.path.join(copy, tag.strip("@").lower() + ".f")
-        open(listing, "w").write("\n".join(file_list(base, "rtl/macl.f")) + "\n")
+        open(listing, "w").write("\n".join(file_list(base, block["list"])) + "\n")
         config = config.replace(tag, os.path.abspath(listing))
     open(os.path.join(copy, "proof.eqy"), "w").write(config)
     try:
@@ -214,7 +233,7 @@ def run_base(bench, tests, build, jobs):
     return results, times
 
 
-def run_row(row, build, jobs):
+def run_row(row, build, jobs, block):
     """Apply one row to its own copy, then prove it or build its bench and run its tests."""
     ident, path, number, old, new, test = row
     times = {"row": time.time()}
@@ -229,13 +248,13 @@ def run_row(row, build, jobs):
     open(os.path.join(copy, path), "w").write("\n".join(lines))
 
     # The copy must also pass the front end of lint and synthesis
-    slang = subprocess.run(["slang", "-q", "--top", "macl_top", "-f", "rtl/macl.f"], cwd=copy,
+    slang = subprocess.run(["slang", "-q", "--top", block["top"], "-f", block["list"]], cwd=copy,
                            capture_output=True, text=True)
     if slang.returncode != 0:
         outcome = "BROKEN", "slang rejects it"
     elif test.startswith("eqy:"):
         start = time.time()
-        outcome = prove(row, copy)
+        outcome = prove(row, copy, block)
         times["eqy"] = time.time() - start
     else:
         bench = test.split()[0].split(":")[0]
@@ -268,7 +287,10 @@ def show(times):
 def run(tree_build, only, parallel, jobs):
     begin = time.time()
     build = os.path.abspath(os.path.join(tree_build, "mutants"))
-    rows = [row.split("\t") for row in open(TABLE).read().splitlines()[1:]]
+    rows = []
+    for block in BLOCKS.values():
+        if os.path.exists(block["table"]):
+            rows += [row.split("\t") for row in open(block["table"]).read().splitlines()[1:]]
     rows = [row for row in rows if not only or re.search(only, row[0] + " " + row[1])]
     os.makedirs(build, exist_ok=True)
 
@@ -294,7 +316,7 @@ def run(tree_build, only, parallel, jobs):
         checks = {bench: pool.submit(run_base, bench, tests[bench], build, jobs) for bench in order}
         ordered = sorted(rows, key=lambda row: (not row[5].startswith("eqy:"),
                                                 row[5].split(":")[0] not in TOP_LEVEL))
-        futures = {pool.submit(run_row, row, build, jobs): row for row in ordered}
+        futures = {pool.submit(run_row, row, build, jobs, block_of(row)): row for row in ordered}
         baseline = {}
         for bench in order:
             outcome, times = checks[bench].result()
@@ -309,7 +331,7 @@ def run(tree_build, only, parallel, jobs):
             if any(baseline.get(test) != "PASS" for test in named):
                 outcome, detail = "NOBASE", f"{row[5]} fails on the unmutated tree"
             counts[outcome] = counts.get(outcome, 0) + 1
-            results.append((int(row[0][1:]), row, outcome, detail, times))
+            results.append(((row[0][0], int(row[0][1:])), row, outcome, detail, times))
             print(f"{outcome:<10} {row[0]:<4} {row[1]}:{row[2]} {detail} [{show(times)}]", flush=True)
     shutil.rmtree(base_copy, ignore_errors=True)
 
@@ -326,6 +348,7 @@ def run(tree_build, only, parallel, jobs):
 
 if __name__ == "__main__":
     command = sys.argv[1] if len(sys.argv) > 1 else "run"
+    BLOCK = BLOCKS[os.environ.get("MUTANT_BLOCK", "acl")]
     if command == "draw":
         count = int(sys.argv[2]) if len(sys.argv) > 2 else 30
         seed = sys.argv[3] if len(sys.argv) > 3 else SEED

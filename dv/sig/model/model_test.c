@@ -654,6 +654,12 @@ static void test_formal_beats(void) {
   expect_match(tag, 0, 10, 3);
   expect_end(tag, 4, 1, 0, 0);
   expect_empty();
+  CHECK(macl_sig_model_popped(MACL_SIG_STAT_PACKETS) == 3 &&
+            macl_sig_model_popped(MACL_SIG_STAT_MATCHES) == 2 &&
+            macl_sig_model_popped(MACL_SIG_STAT_FRAMING) == 1 &&
+            macl_sig_model_popped(MACL_SIG_STAT_OVERSIZE) == 0,
+        "popped counts %d %d %d %d", macl_sig_model_popped(0), macl_sig_model_popped(1),
+        macl_sig_model_popped(2), macl_sig_model_popped(3));
 }
 
 /* ----------------------------------------------------------------------------
@@ -664,6 +670,7 @@ static void test_formal_beats(void) {
 static void test_lookup_path(int kind, uint64_t seed) {
   int packets = 300;
   int matches = 0;
+  int total = 0;
   int mismatches = 0;
   macl_sig_config(8, 1024, 2048, 1024);
   for (int cls = 0; cls < 3; cls++) macl_sig_set_generate(kind, cls, -1, (long long)seed + cls);
@@ -718,11 +725,14 @@ static void test_lookup_path(int kind, uint64_t seed) {
     }
     if (macl_sig_model_pending() != 1) mismatches++;
     expect_end(tag, (int)length, matches, 0, 0);
+    total += matches;
     while (macl_sig_model_pending() > 0) macl_sig_model_pop(&tag, &tag, &tag, &tag, &tag, &tag,
                                                             &tag, &tag, &tag, &tag);
     matches = 0;
   }
   macl_sig_model_set_direct(0);
+  printf("lookup path, %s set: %d packets, %d matches\n", kind_names[kind], packets, total);
+  CHECK(total > 10 * packets, "%s: only %d matches", kind_names[kind], total);
   CHECK(mismatches == 0, "%s: model and hash lookup path differ in %d places",
         kind_names[kind], mismatches);
 }

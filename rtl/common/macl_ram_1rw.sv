@@ -44,13 +44,15 @@ module macl_ram_1rw #(
     localparam int unsigned MacroWords = 2048;
     localparam int unsigned MacroBits = 39;
     localparam int unsigned MacroAddrW = $clog2(MacroWords);
-    localparam int unsigned NumMacros = (Depth + MacroWords - 1) / MacroWords;
-    localparam int unsigned SelW = (NumMacros > 1) ? $clog2(NumMacros) : 1;
+    localparam int unsigned NumRows = (Depth + MacroWords - 1) / MacroWords;
+    localparam int unsigned NumCols = (Width + MacroBits - 1) / MacroBits;
+    localparam int unsigned PadW = NumCols * MacroBits;
+    localparam int unsigned SelW = (NumRows > 1) ? $clog2(NumRows) : 1;
 
-    `MACL_ASSERT_STATIC(DepthFitsMacros_A, (Depth % MacroWords == 0) || (NumMacros == 1))
-    `MACL_ASSERT_STATIC(WidthFitsMacro_A, Width <= MacroBits)
+    `MACL_ASSERT_STATIC(DepthFitsMacros_A, (Depth % MacroWords == 0) || (NumRows == 1))
 
-    logic [NumMacros-1:0][MacroBits-1:0] rdata_macro;
+    logic [NumRows-1:0][PadW-1:0] rdata_row;
+    logic [PadW-1:0] wdata_pad;
     logic [SelW-1:0] sel;
     logic [SelW-1:0] sel_q;
     logic [MacroAddrW-1:0] macro_addr;
@@ -58,7 +60,10 @@ module macl_ram_1rw #(
     // A memory shallower than one macro leaves the upper macro words unused
     assign macro_addr = MacroAddrW'(addr_i);
 
-    if (NumMacros > 1) begin : g_sel
+    // Unused data bits of the last column are written as zero
+    assign wdata_pad  = PadW'(wdata_i);
+
+    if (NumRows > 1) begin : g_sel
       assign sel = addr_i[AddrW-1:MacroAddrW];
     end else begin : g_one
       assign sel = '0;
@@ -71,19 +76,21 @@ module macl_ram_1rw #(
       end
     end
 
-    // Unused data columns are written as zero
-    for (genvar m = 0; m < NumMacros; m++) begin : g_row
-      fakeram7_2048x39 u_macro (
-          .clk    (clk_i),
-          .ce_in  (en_i && (sel == SelW'(m))),
-          .we_in  (we_i),
-          .addr_in(macro_addr),
-          .wd_in  (MacroBits'(wdata_i)),
-          .rd_out (rdata_macro[m])
-      );
+    // Rows share the address, columns of a row share the enables
+    for (genvar m = 0; m < NumRows; m++) begin : g_row
+      for (genvar k = 0; k < NumCols; k++) begin : g_col
+        fakeram7_2048x39 u_macro (
+            .clk    (clk_i),
+            .ce_in  (en_i && (sel == SelW'(m))),
+            .we_in  (we_i),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_pad[k*MacroBits+:MacroBits]),
+            .rd_out (rdata_row[m][k*MacroBits+:MacroBits])
+        );
+      end
     end
 
-    assign rdata_o = rdata_macro[sel_q][Width-1:0];
+    assign rdata_o = rdata_row[sel_q][Width-1:0];
 
   end else begin : g_flops
     logic [Width-1:0] read_word;

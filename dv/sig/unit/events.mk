@@ -18,7 +18,7 @@ sig_events_DEPS  := $(SIG_EVENTS_TB) $(SIG_EVENTS_RTL)
 
 TESTS += sig_events:basic:1 sig_events:random:2 sig_events:random:3 sig_events:dense:4
 TESTS += sig_events:eventless:5 sig_events:latency:6 sig_events:throughput:7
-TESTS += sig_events:throughput:8 sig_events:overslack:9 sig_events:saturate:10
+TESTS += sig_events:throughput:8 sig_events:overslack:9 sig_events:saturate:10 sig_events:count_edge:13
 TESTS += sig_events:reset:11 sig_events:reset:12
 
 # Formal size, 2-byte beats

@@ -91,6 +91,7 @@ module tb_sig_events
   bit                 expect_no_stall = 1'b0;
   bit                 expect_stall = 1'b0;
   bit                 expect_saturation = 1'b0;
+  int unsigned        match_targets            [$];
   bit                 expect_prompt = 1'b0;
 
   // --------------------------------------------------------------------------
@@ -106,6 +107,8 @@ module tb_sig_events
   bit                 in_packet = 1'b0;
   int unsigned        packet_beat = 0;
   int unsigned        packet_len = 1;
+  bit                 target_packet = 1'b0;
+  int unsigned        target_left = 0;
   logic        [15:0] packet_tag = '0;
   int                 backlog = 0;
   int unsigned        eventless_left = 0;
@@ -134,6 +137,22 @@ module tb_sig_events
   function automatic void fail(input string reason);
     $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
     $fatal(1);
+  endfunction
+
+  function automatic string show(input macl_sig_event_t evt_show);
+    return $sformatf(
+        "{tag %h match %0b end %0b cls %0d id %h offset %0d length %0d count %0d flags %b%b}",
+        evt_show.tag,
+        evt_show.is_match,
+        evt_show.is_end,
+        evt_show.cls,
+        evt_show.id,
+        evt_show.offset,
+        evt_show.length,
+        evt_show.count,
+        evt_show.framing_err,
+        evt_show.oversize
+    );
   endfunction
 
   function automatic bit chance(input int unsigned permille);
@@ -171,10 +190,17 @@ module tb_sig_events
     int unsigned pick;
 
     if (!in_packet) begin
-      in_packet   = 1'b1;
+      in_packet = 1'b1;
       packet_beat = 0;
-      packet_len  = 1 + $urandom_range(packet_beats_max - 1);
-      packet_tag  = 16'($urandom);
+      packet_len = 1 + $urandom_range(packet_beats_max - 1);
+      packet_tag = 16'($urandom);
+
+      // Packets with a set number of matches, dense up to the last beat
+      target_packet = (match_targets.size() != 0);
+      if (target_packet) begin
+        target_left = match_targets.pop_front();
+        packet_len  = (target_left == 0) ? 1 : (target_left + NumHits - 1) / NumHits;
+      end
     end
 
     beat.valid           = 1'b1;
@@ -199,6 +225,11 @@ module tb_sig_events
       beat.hits = '0;
     end else if (chance(dense_permille)) begin
       beat.hits = '1;
+    end
+
+    if (target_packet) begin
+      beat.hits = random_hits((target_left < NumHits) ? target_left : NumHits);
+      target_left -= popcount(beat.hits);
     end
 
     // Keep every run of beats within the slack, and often right at it
@@ -326,7 +357,7 @@ module tb_sig_events
       handshake = evt_valid && evt_ready;
       if (evt_valid) begin
         if (evt !== expected[0].evt) begin
-          fail($sformatf("event %p, expected %p", evt, expected[0].evt));
+          fail({"event ", show(evt), ", expected ", show(expected[0].evt)});
         end
         if (!expected[0].presented) begin
           expected[0].presented = 1'b1;
@@ -386,7 +417,8 @@ module tb_sig_events
       end
 
       // Source
-      if (accepted_total >= num_beats && !in_packet && !pend_valid) begin
+      if (accepted_total >= num_beats && match_targets.size() == 0 && !in_packet
+          && !pend_valid) begin
         draining = 1'b1;
       end
       if (!pend_valid && !draining && chance(offer_permille)) begin
@@ -500,10 +532,15 @@ module tb_sig_events
       end
       // One long packet of dense hits saturates the match count
       "saturate": begin
-        num_beats         = (65_536 + 3000) / NumHits + 2;
-        dense_permille    = 1000;
-        packet_beats_max  = num_beats;
+        num_beats         = 1;
+        match_targets     = '{CountMax + 1 + $urandom_range(5000)};
         ready_permille    = 950;
+        expect_saturation = 1'b1;
+      end
+      // Match counts on either side of saturation
+      "count_edge": begin
+        num_beats         = 1;
+        match_targets     = '{CountMax - 1, CountMax, CountMax + 1, 0, 1};
         expect_saturation = 1'b1;
       end
       // Resets in mid-traffic, then traffic from the first cycle after
@@ -523,15 +560,6 @@ module tb_sig_events
         $fatal(1);
       end
     endcase
-
-    // A saturating packet must be a single packet
-    if (expect_saturation) begin
-      packet_beats_max = num_beats + 1;
-      in_packet = 1'b1;
-      packet_beat = 0;
-      packet_len = num_beats;
-      packet_tag = 16'($urandom);
-    end
 
     evt_ready = 1'b0;
     for (int unsigned i = 0; i < PipeDepth; i++) begin

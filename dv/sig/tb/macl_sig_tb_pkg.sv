@@ -925,7 +925,11 @@ package macl_sig_tb_pkg;
           if (ctrl[0]) state = STATE_RUNNING;
           else if (state == STATE_RUNNING) state = STATE_UNKNOWN;
         end
-        REG_ERR_STATUS: err_status &= ~(data & m);
+        REG_ERR_STATUS: begin
+          err_status &= ~(data & m);
+          if (data[ERR_FRAMING] && strb[0]) sb.sticky_framing = 0;
+          if (data[ERR_OVERSIZE] && strb[0]) sb.sticky_oversize = 0;
+        end
         REG_IRQ_ENABLE: irq_enable = ((irq_enable & ~m) | (data & m)) & 32'h7F;
         REG_STAGE_META: stage_meta = ((stage_meta & ~m) | (data & m)) & 32'h003F_FFFF;
         REG_STAGE_PILOT: stage_pilot = ((stage_pilot & ~m) | (data & m)) & 32'h0000_FFFF;

@@ -341,13 +341,15 @@ module tb_sig;
     if (enable) enable_matcher();
   endtask
 
+  // pay_ready_o may rise before the B response of the ENABLE write
   task automatic enable_matcher();
     macl_sig_model_load();
-    regs.start();
     drv.check_closed = 0;
+    regs.start();
   endtask
 
   task automatic stop_matcher();
+    regs.write(REG_CTRL, 32'h0);
     drv.check_closed = 1;
     regs.stop();
   endtask

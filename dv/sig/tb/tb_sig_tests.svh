@@ -27,12 +27,14 @@
   endtask
 
   // Runs the packets already queued with the port open and counts stalls
-  task automatic measured_run(string what, bit expect_no_stall);
+  task automatic measured_run(string what, bit expect_no_stall, bit restart = 1);
     real rate;
 
-    drv.start_measure();
-    mon.start_measure();
-    sb.start_excess();
+    if (restart) begin
+      drv.start_measure();
+      mon.start_measure();
+      sb.start_excess();
+    end
     drain();
     sb.close_beat();
     drv.measure = 0;
@@ -482,14 +484,14 @@
     for (int round = 0; round < 2; round++) begin
       send(random_packet(3000, 4000, 60, 10));
       random_traffic(20, 1, 300);
-      wait (drv.in_packet && drv.beat > 40);
+      while (!(drv.in_packet && drv.beat > 40)) @(posedge clk_i);
       @(posedge clk_i);
       regs.write(REG_CTRL, 32'h0);
       was_inside = drv.in_packet;
       drv.check_closed = 1;
       check(was_inside, "ENABLE cleared outside the long packet");
       // the rest of the packet is accepted
-      wait (!drv.in_packet);
+      while (drv.in_packet) @(posedge clk_i);
       regs.stop();
       check(drv.q.size() > 0, "no packet left waiting");
       $display("[%s] stopped after the packet, %0d packets waiting", test_name, drv.q.size());
@@ -516,7 +518,7 @@
     wait_cycles(50);
     guarded_accesses();
     check(!drv.idle(), "traffic ended prior the accesses did");
-    measured_run("traffic during refused accesses", 1);
+    measured_run("traffic during refused accesses", 1, 0);
     check_busy_refusals(prior);
     stop_matcher();
     check_unchanged();

@@ -1,0 +1,513 @@
+// ============================================================================
+// tb_sig_verify_harness.sv
+// Verify unit, stimulus and reference at one build size
+// ============================================================================
+
+`include "macl_assert.svh"
+
+module tb_sig_verify_harness
+  import macl_sig_pkg::*;
+#(
+    parameter int unsigned BeatBytes      = 8,
+    parameter int unsigned Class0Capacity = 1024,
+    parameter int unsigned Class1Capacity = 2048,
+    parameter int unsigned Class2Capacity = 1024,
+    parameter string       Label          = "shipped"
+) (
+    input  logic        clk_i,
+    output logic        done_o,
+    output int unsigned errors_o,
+    output int unsigned checks_o
+);
+
+  localparam int unsigned Latency = 4;
+  localparam int unsigned DoneWait = 8;
+  localparam int unsigned WindowBytes = HIST_BYTES + BeatBytes;
+
+  typedef logic [BeatBytes-1:0][NUM_CLASSES-1:0] lanes_t;
+  typedef logic [BeatBytes-1:0][NUM_CLASSES-1:0][ID_W-1:0] ids_t;
+
+  typedef struct packed {
+    lanes_t hit;
+    ids_t   id;
+  } expect_t;
+
+  typedef struct {
+    logic [7:0]  bytes[SIG_MAX_BYTES];
+    int unsigned length;
+    logic [15:0] id;
+  } entry_t;
+
+  // --------------------------------------------------------------------------
+  // Device under test
+  // --------------------------------------------------------------------------
+  logic                                                                rst_ni;
+  lanes_t                                                              lookup_valid;
+  logic                [  BeatBytes-1:0][NUM_CLASSES-1:0][INDEX_W-1:0] index;
+  logic                [WindowBytes-1:0][            7:0]              window;
+  logic                [  BeatBytes-1:0][  SIG_LEN_W-1:0]              avail;
+  lanes_t                                                              hit;
+  ids_t                                                                id;
+  macl_sig_table_req_t                                                 table_req;
+  logic                                                                table_done;
+  macl_sig_entry_t                                                     entry_rdata;
+
+  macl_sig_verify #(
+      .BeatBytes     (BeatBytes),
+      .Class0Capacity(Class0Capacity),
+      .Class1Capacity(Class1Capacity),
+      .Class2Capacity(Class2Capacity)
+  ) u_dut (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lookup_valid_i(lookup_valid),
+      .index_i       (index),
+      .window_i      (window),
+      .avail_i       (avail),
+      .hit_o         (hit),
+      .id_o          (id),
+      .table_req_i   (table_req),
+      .table_done_o  (table_done),
+      .entry_rdata_o (entry_rdata)
+  );
+
+  // --------------------------------------------------------------------------
+  // Classes
+  // --------------------------------------------------------------------------
+  function automatic int unsigned capacity(int unsigned cls);
+    case (cls)
+      0:       return Class0Capacity;
+      1:       return Class1Capacity;
+      default: return Class2Capacity;
+    endcase
+  endfunction
+
+  function automatic int unsigned key_len(int unsigned cls);
+    return (cls == 0) ? 4 : (cls == 1) ? 8 : 16;
+  endfunction
+
+  function automatic int unsigned max_len(int unsigned cls);
+    return (cls == 0) ? 7 : (cls == 1) ? 15 : 32;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Bench state
+  // --------------------------------------------------------------------------
+  entry_t      entries      [NUM_CLASSES] [];
+  bit          written      [NUM_CLASSES] [];
+  expect_t     expected_q   [          $];
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned lookups;
+  int unsigned hits;
+  int unsigned done_seen;
+  int unsigned max_reported;
+
+  assign errors_o = errors;
+  assign checks_o = checks;
+
+  task automatic error(input string text);
+    errors++;
+    if (max_reported < 20) begin
+      max_reported++;
+      $display("ERROR %s: %s (%0t)", Label, text, $time);
+    end
+  endtask
+
+  always @(posedge clk_i) begin
+    if (rst_ni && table_done === 1'b1) begin
+      done_seen++;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reference compare
+  // --------------------------------------------------------------------------
+  // Entry byte i is the payload byte i places before the end lane.
+  function automatic bit ref_hit(int unsigned lane, int unsigned cls, int unsigned idx);
+    entry_t e = entries[cls][idx];
+    if (e.length > int'(avail[lane])) return 1'b0;
+    for (int unsigned i = 0; i < e.length; i++) begin
+      if (window[HIST_BYTES+lane-i] !== e.bytes[i]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Cycle: record the expectation of the inputs, then check at the next fall
+  // --------------------------------------------------------------------------
+  task automatic check_outputs();
+    expect_t want;
+    if (!rst_ni) begin
+      checks++;
+      if (hit !== '0) error("hit in reset");
+      if (table_done !== 1'b0) error("table done in reset");
+      return;
+    end
+    if (expected_q.size() < Latency) return;
+    want = expected_q.pop_front();
+    for (int unsigned j = 0; j < BeatBytes; j++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        checks++;
+        if (hit[j][c] !== want.hit[j][c] || id[j][c] !== want.id[j][c]) begin
+          error($sformatf(
+                "lane %0d class %0d: hit %b id %h expected hit %b id %h",
+                j,
+                c,
+                hit[j][c],
+                id[j][c],
+                want.hit[j][c],
+                want.id[j][c]
+                ));
+        end
+      end
+    end
+  endtask
+
+  task automatic cycle();
+    expect_t want;
+    want = '0;
+    for (int unsigned j = 0; j < BeatBytes; j++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        if (lookup_valid[j][c]) begin
+          int unsigned idx = int'(index[j][c]);
+          if (!written[c][idx]) error($sformatf("lookup of unwritten entry %0d class %0d", idx, c));
+          lookups++;
+          if (ref_hit(j, c, idx)) begin
+            want.hit[j][c] = 1'b1;
+            want.id[j][c]  = entries[c][idx].id;
+            hits++;
+          end
+        end
+      end
+    end
+    if (rst_ni) expected_q.push_back(want);
+    @(negedge clk_i);
+    check_outputs();
+  endtask
+
+  task automatic idle_inputs();
+    lookup_valid = '0;
+    table_req    = '0;
+  endtask
+
+  task automatic idle(input int unsigned cycles);
+    idle_inputs();
+    repeat (cycles) cycle();
+  endtask
+
+  task automatic apply_reset(input int unsigned cycles);
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    idle_inputs();
+    expected_q.delete();
+    repeat (cycles) cycle();
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+    repeat (Latency - 1) expected_q.push_back('0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Table port
+  // --------------------------------------------------------------------------
+  task automatic table_op(input bit write, input int unsigned cls, input int unsigned idx,
+                          input entry_t e, output macl_sig_entry_t rdata);
+    int unsigned done_before;
+    int unsigned waited;
+    idle_inputs();
+    table_req.valid     = 1'b1;
+    table_req.write     = write;
+    table_req.table_sel = SIG_TABLE_ENTRY;
+    table_req.cls       = CLASS_W'(cls);
+    table_req.index     = INDEX_W'(idx);
+    table_req.pilot     = $urandom;
+    for (int unsigned i = 0; i < SIG_MAX_BYTES; i++) table_req.entry.bytes[i] = e.bytes[i];
+    table_req.entry.length = SIG_LEN_W'(e.length);
+    table_req.entry.id     = e.id;
+    done_before            = done_seen;
+    cycle();
+    idle_inputs();
+    waited = 0;
+    rdata  = 'x;
+    while (done_seen == done_before && waited < DoneWait) begin
+      cycle();
+      waited++;
+      if (done_seen != done_before) rdata = entry_rdata;
+    end
+    checks++;
+    if (done_seen == done_before)
+      error($sformatf("no table done for class %0d entry %0d", cls, idx));
+    if (write) begin
+      entries[cls][idx] = e;
+      written[cls][idx] = 1'b1;
+    end
+    repeat ($urandom_range(2)) cycle();
+    checks++;
+    if (done_seen != done_before + 1) begin
+      error($sformatf("%0d done pulses for one request", done_seen - done_before));
+    end
+  endtask
+
+  // Bytes above the class's longest signature are written random and ignored
+  function automatic entry_t random_entry(int unsigned cls);
+    entry_t e;
+    for (int unsigned i = 0; i < SIG_MAX_BYTES; i++) e.bytes[i] = 8'($urandom);
+    e.length = $urandom_range(max_len(cls), key_len(cls));
+    e.id     = 16'($urandom);
+    return e;
+  endfunction
+
+  task automatic write_entry(input int unsigned cls, input int unsigned idx, input entry_t e);
+    macl_sig_entry_t unused;
+    table_op(1'b1, cls, idx, e, unused);
+  endtask
+
+  task automatic read_entry(input int unsigned cls, input int unsigned idx);
+    macl_sig_entry_t rdata;
+    entry_t          e;
+    e = random_entry(cls);
+    table_op(1'b0, cls, idx, e, rdata);
+    e = entries[cls][idx];
+    checks++;
+    for (int unsigned i = 0; i < SIG_MAX_BYTES; i++) begin
+      logic [7:0] want = (i < max_len(cls)) ? e.bytes[i] : 8'h00;
+      if (rdata.bytes[i] !== want) begin
+        error($sformatf(
+              "readback class %0d entry %0d byte %0d: %h expected %h",
+              cls,
+              idx,
+              i,
+              rdata.bytes[i],
+              want
+              ));
+      end
+    end
+    if (rdata.length !== SIG_LEN_W'(e.length) || rdata.id !== e.id) begin
+      error($sformatf(
+            "readback class %0d entry %0d: length %0d id %h expected %0d %h",
+            cls,
+            idx,
+            rdata.length,
+            rdata.id,
+            e.length,
+            e.id
+            ));
+    end
+  endtask
+
+  // Pilot requests belong to the index unit and must raise no done here
+  task automatic foreign_request();
+    int unsigned done_before = done_seen;
+    idle_inputs();
+    table_req.valid     = 1'b1;
+    table_req.write     = $urandom_range(1);
+    table_req.table_sel = SIG_TABLE_PILOT;
+    table_req.cls       = CLASS_W'($urandom_range(NUM_CLASSES - 1));
+    table_req.index     = '0;
+    table_req.pilot     = $urandom;
+    cycle();
+    idle(DoneWait);
+    checks++;
+    if (done_seen != done_before) error("done for a pilot-table request");
+  endtask
+
+  task automatic load_all();
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      for (int unsigned k = 0; k < capacity(c); k++) write_entry(c, k, random_entry(c));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Windows
+  // --------------------------------------------------------------------------
+  task automatic random_window();
+    for (int unsigned b = 0; b < WindowBytes; b++) window[b] = 8'($urandom);
+    for (int unsigned j = 0; j < BeatBytes; j++) begin
+      avail[j] = ($urandom_range(3) == 0) ? SIG_LEN_W'($urandom_range(SIG_MAX_BYTES)) :
+          SIG_LEN_W'(SIG_MAX_BYTES);
+    end
+  endtask
+
+  // Entry bytes placed so that the entry ends at the lane
+  task automatic plant(input int unsigned lane, input int unsigned cls, input int unsigned idx);
+    entry_t e = entries[cls][idx];
+    for (int unsigned i = 0; i < e.length; i++) window[HIST_BYTES+lane-i] = e.bytes[i];
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Traffic
+  // --------------------------------------------------------------------------
+  task automatic traffic(input int unsigned cycles, input int unsigned density);
+    int unsigned plants;
+    for (int unsigned n = 0; n < cycles; n++) begin
+      random_window();
+      table_req = '0;
+      for (int unsigned j = 0; j < BeatBytes; j++) begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          lookup_valid[j][c] = ($urandom_range(99) < density);
+          index[j][c]        = INDEX_W'($urandom_range(capacity(c) - 1));
+        end
+      end
+      // planted matches, later ones may overwrite earlier ones
+      plants = $urandom_range(BeatBytes);
+      repeat (plants) begin
+        int unsigned j;
+        int unsigned c;
+        int unsigned k;
+        int unsigned i;
+        j = $urandom_range(BeatBytes - 1);
+        c = $urandom_range(NUM_CLASSES - 1);
+        k = int'(index[j][c]);
+        plant(j, c, k);
+        if ($urandom_range(3) == 0) begin
+          i = $urandom_range(entries[c][k].length - 1);
+          window[HIST_BYTES+j-i] ^= 8'($urandom_range(255, 1));
+        end
+      end
+      cycle();
+    end
+    idle(Latency + 1);
+  endtask
+
+  // One lookup whose outcome the bench states, checked against the reference
+  task automatic directed(input int unsigned lane, input int unsigned cls, input int unsigned idx,
+                          input bit want_hit);
+    idle_inputs();
+    lookup_valid[lane][cls] = 1'b1;
+    index[lane][cls]        = INDEX_W'(idx);
+    checks++;
+    if (ref_hit(lane, cls, idx) != want_hit) begin
+      error($sformatf("bench built lane %0d class %0d with the wrong outcome", lane, cls));
+    end
+    cycle();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Tests
+  // --------------------------------------------------------------------------
+  // Every class, length and lane: match, length at the limit, one short,
+  // a one-byte near miss and a changed byte just outside the length
+  task automatic test_sweep();
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      for (int unsigned len = key_len(c); len <= max_len(c); len++) begin
+        int unsigned idx = $urandom_range(capacity(c) - 1);
+        entry_t e = random_entry(c);
+        e.length = len;
+        idle(Latency);
+        write_entry(c, idx, e);
+        for (int unsigned j = 0; j < BeatBytes; j++) begin
+          int unsigned i = $urandom_range(len - 1);
+          random_window();
+          avail[j] = SIG_LEN_W'(SIG_MAX_BYTES);
+          plant(j, c, idx);
+          directed(j, c, idx, 1'b1);
+          avail[j] = SIG_LEN_W'(len);
+          directed(j, c, idx, 1'b1);
+          avail[j] = SIG_LEN_W'(len - 1);
+          directed(j, c, idx, 1'b0);
+          avail[j] = SIG_LEN_W'(SIG_MAX_BYTES);
+          window[HIST_BYTES+j-i] ^= 8'($urandom_range(255, 1));
+          directed(j, c, idx, 1'b0);
+          plant(j, c, idx);
+          if (HIST_BYTES + j >= len) begin
+            window[HIST_BYTES+j-len] ^= 8'($urandom_range(255, 1));
+            directed(j, c, idx, 1'b1);
+          end
+        end
+      end
+    end
+    idle(Latency + 1);
+  endtask
+
+  task automatic test_random();
+    load_all();
+    for (int unsigned round = 0; round < 5; round++) begin
+      traffic($urandom_range(400, 150), $urandom_range(100, 10));
+      repeat (8) begin
+        int unsigned c = $urandom_range(NUM_CLASSES - 1);
+        read_entry(c, $urandom_range(capacity(c) - 1));
+      end
+      repeat (8) begin
+        int unsigned c = $urandom_range(NUM_CLASSES - 1);
+        write_entry(c, $urandom_range(capacity(c) - 1), random_entry(c));
+      end
+      if ($urandom_range(1)) foreign_request();
+    end
+  endtask
+
+  task automatic test_readback();
+    load_all();
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      for (int unsigned k = 0; k < capacity(c); k++) read_entry(c, k);
+    end
+    repeat (4) foreign_request();
+    traffic(50, 50);
+  endtask
+
+  task automatic test_reset();
+    load_all();
+    for (int unsigned round = 0; round < 4; round++) begin
+      fork
+        traffic(300, 60);
+        begin
+          repeat ($urandom_range(250, 20)) @(negedge clk_i);
+          #1 rst_ni = 1'b0;
+          expected_q.delete();
+        end
+      join_any
+      disable fork;
+      lookup_valid = '0;
+      apply_reset($urandom_range(3, 1));
+      if (round % 2 == 0) begin
+        read_entry(2, $urandom_range(capacity(2) - 1));
+      end else begin
+        write_entry(0, $urandom_range(capacity(0) - 1), random_entry(0));
+      end
+      traffic(100, 50);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main
+  // --------------------------------------------------------------------------
+  initial begin
+    string test_name;
+    done_o       = 1'b0;
+    errors       = 0;
+    checks       = 0;
+    lookups      = 0;
+    hits         = 0;
+    done_seen    = 0;
+    max_reported = 0;
+    rst_ni       = 1'b0;
+    window       = '0;
+    avail        = '0;
+    index        = '0;
+    idle_inputs();
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      entries[c] = new[capacity(c)];
+      written[c] = new[capacity(c)];
+    end
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+    repeat (Latency - 1) expected_q.push_back('0);
+    idle(2);
+
+    case (test_name)
+      "sweep":    test_sweep();
+      "random":   test_random();
+      "readback": test_readback();
+      "reset":    test_reset();
+      default:    error($sformatf("unknown test %s", test_name));
+    endcase
+    idle(Latency + 2);
+
+    if (hits == 0 || hits == lookups) error("no hit or no miss was checked");
+    $display("%s: %0d checks, %0d lookups, %0d hits, %0d errors", Label, checks, lookups, hits,
+             errors);
+    done_o = 1'b1;
+  end
+
+endmodule

@@ -90,20 +90,21 @@ module tb_sig_frontend_harness
   int                      framing_ends = 0;
   int                      drained_beats = 0;
   int                      starved_cycles = 0;
+  int                      exhausted_cycles = 0;
 
   // packet at the intake
   bit                      in_packet;
   int unsigned             packet_bytes;
   bit                      packet_err;
   logic        [TAG_W-1:0] packet_tag;
-  logic        [      7:0] history            [$];
+  logic        [      7:0] history              [$];
 
   // credits and beats on their way to the outputs
   int                      credits;
   int                      held;
   bit                      first_cycle;
-  expect_t                 stage              [2];
-  bit                      stage_valid        [2];
+  expect_t                 stage                [2];
+  bit                      stage_valid          [2];
 
   function automatic int unsigned min_int(int unsigned a, int unsigned b);
     return (a < b) ? a : b;
@@ -220,7 +221,7 @@ module tb_sig_frontend_harness
   int unsigned empty_percent = 10;
   int unsigned long_percent = 0;
   int unsigned disable_percent = 1;
-  int unsigned starve_percent = 1;
+  int unsigned starve_permille = 3;
   int unsigned reset_percent = 0;
   int unsigned max_beats = 12;
 
@@ -337,7 +338,7 @@ module tb_sig_frontend_harness
       returned = 0;
       starved_cycles++;
     end else begin
-      if ($urandom_range(999) < 10 * starve_percent) starve_left = $urandom_range(20, 120);
+      if ($urandom_range(999) < starve_permille) starve_left = $urandom_range(20, 120);
       returned = min_int(held, $urandom_range(0, 2));
     end
     credit_ret = 2'(returned);
@@ -358,6 +359,8 @@ module tb_sig_frontend_harness
     if (idle !== (!in_packet && credits == RecordDepth)) begin
       report($sformatf("idle_o %b with %0d credits", idle, credits));
     end
+
+    if (pay_valid && credits == 0) exhausted_cycles++;
 
     // state after the rising edge
     accept = pay_valid && pay_ready;
@@ -405,17 +408,17 @@ module tb_sig_frontend_harness
         gap_percent   = 40;
       end
       "long": begin
-        long_percent   = 50;
-        starve_percent = 0;
-        gap_percent    = 5;
-        cycles         = 3 * NumLongLengths * (MAX_PACKET_BYTES / BeatBytes);
+        long_percent    = 50;
+        starve_permille = 0;
+        gap_percent     = 5;
+        cycles          = 3 * NumLongLengths * (MAX_PACKET_BYTES / BeatBytes);
       end
       "drain": begin
         disable_percent = 20;
         max_beats       = 30;
       end
       "starve": begin
-        starve_percent = 10;
+        starve_permille = 30;
         gap_percent    = 2;
       end
       "reset":  reset_percent = 5;
@@ -441,14 +444,14 @@ module tb_sig_frontend_harness
       errors++;
       $display("ERROR %0d-byte beats: no beat taken after the enable fell", BeatBytes);
     end
-    if (test == "starve" && starved_cycles == 0) begin
+    if (test == "starve" && exhausted_cycles == 0) begin
       errors++;
-      $display("ERROR %0d-byte beats: no starvation", BeatBytes);
+      $display("ERROR %0d-byte beats: credits never ran out", BeatBytes);
     end
     $display("%0d-byte beats: %0d long packets, %0d oversize ends, %0d framing ends", BeatBytes,
              long_packets, oversize_ends, framing_ends);
-    $display("%0d-byte beats: %0d beats after disable, %0d starved cycles", BeatBytes,
-             drained_beats, starved_cycles);
+    $display("%0d-byte beats: %0d beats after disable, %0d starved and %0d exhausted cycles",
+             BeatBytes, drained_beats, starved_cycles, exhausted_cycles);
     done_o = 1'b1;
   end
 

@@ -324,4 +324,10 @@ module macl_sig_events
   `MACL_ASSERT_KNOWN(EventReadyKnown_A, evt_ready_i)
   `MACL_ASSERT_KNOWN(CreditKnown_A, credit_ret_o)
 
+  `MACL_COVER(StoreFull_C, store_full)
+  `MACL_COVER(TwoCredits_C, credit_ret_o == 2'd2)
+  `MACL_COVER(HeadHandover_C, load_direct && head_valid_q)
+  `MACL_COVER(StoreHandover_C, store_pop && head_valid_q)
+  `MACL_COVER(CountSaturated_C, advance && send_end && (count_q == CountMax))
+
 endmodule

@@ -313,7 +313,6 @@ driven from a register, or from a few gates after one, and has the default.
    cmd_resp                     engine -> csr        0.70 (1,313)  513 ps
    chk_commit                   engine -> range      0.70 (1,313)  513 ps
    slot_req                     engine -> front      0.40 (750)    1,076 ps
-   bounds_wr                    csr -> range         0.75 (1,407)  419 ps
    rb_release                   csr -> engine        0.70 (1,313)  513 ps
    tbl_rdata_t1                 table -> reduce      0.35 (657)    1,169 ps
    Block inputs                 pins -> unit         0.30 (563)    1,313 ps
@@ -343,9 +342,7 @@ at their inputs from other units.
    ==================  ===================================  ==========================  ========
    macl_range_bank     sport_i, dport_i                     src_hit_o, dst_hit_o        982 ps
    macl_update_engine  cmd_valid_i, cmd_i                   cmd_resp_o, chk_commit_o    888 ps
-   macl_csr            AXI AW and W inputs                  bounds_wr_o                 844 ps
    macl_csr            AXI AW and W inputs                  rb_release_o                750 ps
-   macl_csr            bounds_shadow_i                      bounds_wr_o                 888 ps
    macl_key_frontend   slot_req_i                           key_ready_o,                513 ps
                                                             forced_bubble_o
    macl_key_frontend   intake_en_i, init_done_i             key_ready_o,                794 ps

@@ -429,6 +429,11 @@ ignore writes. STATUS.BUSY is 1 while the queue holds an entry or RB_STATE is
 BUSY. BANKn_MODE is the mode after all committed commands. MODE fields use 0
 for IPv4 and 1 for IPv6.
 
+A write of a SRC_SHADOW or DST_SHADOW register has reached the shadow set
+when its B response is offered. A read of that register and a Commit checkers
+doorbell issued after the B handshake, even in the next cycle, see the new
+bounds.
+
 9.3 Staging registers
 ---------------------
 

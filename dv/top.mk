@@ -52,6 +52,7 @@ TESTS += top:ignored_bits:82
 TESTS += top:switch_v6:83
 TESTS += top:readback_load:84
 TESTS += top:commit_then_write:85
+TESTS += top:shadow_after_b:86
 
 # ----------------------------------------------------------------------------
 # Macro models at 256 rules per module

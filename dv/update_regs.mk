@@ -10,4 +10,7 @@ TESTS += upd:error_code:31 \
          upd:reset_regs:33 \
          upd:axi_order:34 \
          upd:write_timing:35 \
-         upd_small:index_range:36
+         upd_small:index_range:36 \
+         upd:shadow_after_b:37
+
+upd_DEPS += dv/tb/update/macl_upd_shadow_tests.svh

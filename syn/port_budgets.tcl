@@ -43,7 +43,6 @@ array set net_budget {
   slot_req_o      0.40  slot_req_i      0.40
   forced_bubble_o 0.70
   rdata_t1_o      0.35  rdata_t1_i      0.35
-  bounds_wr_o*    0.75  shadow_wr_i*    0.75
   rb_release_o    0.70  rb_release_i    0.70
 }
 

@@ -227,6 +227,7 @@ module macl_csr
   logic       wr_irq_enable;
   logic       wr_default_action;
   logic       wr_valid;
+  logic       wr_direct;
   logic [4:0] wr_stage_word;
 
   assign wr_aligned = (wr_addr[1:0] == 2'b00);
@@ -244,11 +245,17 @@ module macl_csr
   assign wr_valid = wr_staging || wr_shadow || wr_doorbell || wr_rb_ctrl || wr_ctrl || wr_error
       || wr_irq_status || wr_irq_enable || wr_default_action;
 
+  // Every write but DOORBELL and the shadow bounds is answered on the next edge
+  assign wr_direct = !wr_doorbell && !wr_shadow;
+
+  macl_bounds_wr_t bounds_wr_d;
+  macl_bounds_wr_t bounds_wr_q;
+
   always_comb begin
     aw_held_d    = (aw_held_q || aw_fire) && !wr_exec;
     w_held_d     = (w_held_q || w_fire) && !wr_exec;
     db_pending_d = (db_pending_q && !cmd_fire) || (wr_exec && wr_doorbell);
-    bvalid_d     = (bvalid_q && !b_fire) || (wr_exec && !wr_doorbell) || cmd_fire;
+    bvalid_d     = (bvalid_q && !b_fire) || (wr_exec && wr_direct) || cmd_fire || bounds_wr_q.valid;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -260,8 +267,8 @@ module macl_csr
       bvalid_q     <= 1'b0;
       db_pending_q <= 1'b0;
     end else begin
-      awready_q    <= !aw_held_d && !bvalid_d && !db_pending_d;
-      wready_q     <= !w_held_d && !bvalid_d && !db_pending_d;
+      awready_q    <= !aw_held_d && !bvalid_d && !db_pending_d && !bounds_wr_d.valid;
+      wready_q     <= !w_held_d && !bvalid_d && !db_pending_d && !bounds_wr_d.valid;
       aw_held_q    <= aw_held_d;
       w_held_q     <= w_held_d;
       bvalid_q     <= bvalid_d;
@@ -382,9 +389,27 @@ module macl_csr
   assign shadow_dir = macl_dir_e'(wr_addr[6]);
   assign shadow_checker = wr_addr[5:2];
   assign shadow_bounds = byte_merge(bounds_shadow_i[shadow_dir][shadow_checker], wr_data, wr_strb);
-  assign bounds_wr_o = macl_bounds_wr_t'({
+  assign bounds_wr_d = macl_bounds_wr_t'({
     wr_exec && wr_shadow, shadow_dir, shadow_checker, shadow_bounds
   });
+
+  // The merged bound is registered, so no AXI input reaches the range bank in
+  // the same cycle. B waits one cycle for it, and the write channel stays
+  // closed meanwhile, so the next merge reads the updated shadow set.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bounds_wr_q <= '0;
+    end else begin
+      bounds_wr_q.valid <= bounds_wr_d.valid;
+      if (bounds_wr_d.valid) begin
+        bounds_wr_q.dir        <= bounds_wr_d.dir;
+        bounds_wr_q.checker_id <= bounds_wr_d.checker_id;
+        bounds_wr_q.bounds     <= bounds_wr_d.bounds;
+      end
+    end
+  end
+
+  assign bounds_wr_o  = bounds_wr_q;
 
   assign rb_release_o = wr_exec && wr_rb_ctrl && wr_data[0];
 
@@ -572,8 +597,10 @@ module macl_csr
   `MACL_ASSERT_HANDSHAKE(Cmd_A, cmd_valid_o, cmd_ready_i, cmd_o)
 
   `MACL_ASSERT(CmdRespCode_A, cmd_fire |-> cmd_resp_i <= ERR_BAD_OPCODE)
-  `MACL_ASSERT(OneWriteInFlight_A,
-               (s_axi_bvalid_o || cmd_valid_o) |-> !s_axi_awready_o && !s_axi_wready_o)
+  `MACL_ASSERT(
+      OneWriteInFlight_A,
+      (s_axi_bvalid_o || cmd_valid_o || bounds_wr_o.valid) |-> !s_axi_awready_o && !s_axi_wready_o)
+  `MACL_ASSERT(ShadowBeforeB_A, bounds_wr_o.valid |-> !s_axi_bvalid_o ##1 s_axi_bvalid_o)
   `MACL_ASSERT(OneReadInFlight_A, s_axi_rvalid_o |-> !s_axi_arready_o)
 
 `ifdef MACL_ASSERTIONS_ON

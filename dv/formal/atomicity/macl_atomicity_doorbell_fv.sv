@@ -20,6 +20,7 @@ module macl_atomicity_doorbell_fv
 
   localparam logic [AXI_ADDR_W-1:0] AddrDefaultAction = 12'h020;
   localparam logic [AXI_ADDR_W-1:0] AddrDoorbell = 12'h024;
+  localparam logic [AXI_ADDR_W-1:0] AddrShadow = 12'h200;
   localparam int unsigned StageWords = 21;
   localparam logic [1:0] RespOkay = 2'b00;
 
@@ -111,6 +112,7 @@ module macl_atomicity_doorbell_fv
   logic                  accepted_q;
   logic                  both_seen;
   logic                  doorbell;
+  logic                  shadow;
   logic [AXI_DATA_W-1:0] data;
   stage_t                stage;
   macl_cmd_t             cmd;
@@ -122,6 +124,8 @@ module macl_atomicity_doorbell_fv
   assign cmd_fire  = u_fv.u_dut.cmd_valid && u_fv.u_dut.cmd_ready;
   assign both_seen = aw_seen_q && u_model.w_seen_q;
   assign doorbell  = both_seen && u_model.wr_addr_q == AddrDoorbell;
+  assign shadow    = both_seen && u_model.wr_addr_q[AXI_ADDR_W-1:7] == AddrShadow[AXI_ADDR_W-1:7]
+      && u_model.wr_addr_q[1:0] == '0;
   assign data      = u_model.wr_data_q;
   assign stage     = u_model.stage_q;
   assign cmd       = u_fv.u_dut.cmd;
@@ -199,7 +203,9 @@ module macl_atomicity_doorbell_fv
         assert (u_fv.u_dut.u_csr.w_strb_q == u_model.wr_strb_q);
       end
       assert (u_fv.u_dut.u_csr.db_pending_q == (doorbell && !taken_q));
-      assert (observe.bvalid == (both_seen && (!doorbell || taken_q)));
+      assert (observe.bvalid == (both_seen && (!doorbell || taken_q) &&
+                                 !u_fv.u_dut.bounds_wr.valid));
+      assert (u_fv.u_dut.bounds_wr.valid == (shadow && !observe.bvalid));
       assert (!(observe.awready && aw_seen_q));
       assert (!(observe.wready && u_model.w_seen_q));
       if (!doorbell) assert (!taken_q);

@@ -3969,6 +3969,9 @@ module tb_update #(
   // Visibility window tests
   `include "dv/tb/update/macl_upd_window_tests.svh"
 
+  // Shadow bound read and commit right after the write
+  `include "dv/tb/update/macl_upd_shadow_tests.svh"
+
   // ==========================================================================
   // Dispatcher
   // ==========================================================================
@@ -4022,6 +4025,7 @@ module tb_update #(
       "irq_rb_race":      test_irq_rb_race();
       "queue_drain":      test_queue_drain();
       "window_edges":     test_window_edges();
+      "shadow_after_b":   test_shadow_after_b();
       default:            run_regs_test(test_name);
     endcase
     finish_test();

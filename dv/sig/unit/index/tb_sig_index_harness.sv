@@ -400,9 +400,9 @@ module tb_sig_index_harness
 
   task automatic test_random();
     load_all();
-    for (int unsigned round = 0; round < 6; round++) begin
+    for (int unsigned round = 0; round < 10; round++) begin
       set_counts(pick_count(0, $urandom), pick_count(1, $urandom), pick_count(2, $urandom));
-      traffic($urandom_range(400, 150), $urandom_range(100, 5));
+      traffic($urandom_range(1500, 300), $urandom_range(100, 5));
       random_readback(8);
       // rewrite a few buckets between phases
       repeat (8) begin

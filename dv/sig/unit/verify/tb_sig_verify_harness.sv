@@ -421,8 +421,8 @@ module tb_sig_verify_harness
 
   task automatic test_random();
     load_all();
-    for (int unsigned round = 0; round < 5; round++) begin
-      traffic($urandom_range(400, 150), $urandom_range(100, 10));
+    for (int unsigned round = 0; round < 8; round++) begin
+      traffic($urandom_range(1000, 300), $urandom_range(100, 10));
       repeat (8) begin
         int unsigned c = $urandom_range(NUM_CLASSES - 1);
         read_entry(c, $urandom_range(capacity(c) - 1));

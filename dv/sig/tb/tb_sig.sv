@@ -127,6 +127,17 @@ module tb_sig;
     end
   end
 
+  // Last changes of irq_o
+  longint irq_rise_edge;
+  longint irq_fall_edge;
+  bit     irq_level;
+
+  always @(negedge clk_i) begin
+    if (tb_if.irq_o === 1'b1 && !irq_level) irq_rise_edge = longint'(tb_if.cycle) + 1;
+    if (tb_if.irq_o !== 1'b1 && irq_level) irq_fall_edge = longint'(tb_if.cycle) + 1;
+    irq_level = tb_if.irq_o === 1'b1;
+  end
+
   // AXI responses held until taken
   bit        b_wait;
   bit        r_wait;

@@ -73,18 +73,19 @@
     end
   endtask
 
-  // First edge at or after from_edge where irq_o is seen at level
-  task automatic irq_edge(bit level, longint from_edge, output longint at_edge);
-    at_edge = -1;
-    for (int i = 0; i < 40; i++) begin
-      @(negedge clk_i);
-      if (longint'(tb_if.cycle) + 1 >= from_edge && tb_if.irq_o === level) begin
-        at_edge = longint'(tb_if.cycle) + 1;
-        @(posedge clk_i);
-        return;
-      end
+  // irq_o changed to level between the edges first and last
+  task automatic check_irq_edge(bit level, longint first, longint last, string what);
+    longint at_edge;
+
+    wait_cycles(4);
+    at_edge = level ? irq_rise_edge : irq_fall_edge;
+    $display("[%s] %s: irq_o %s at edge %0d, window %0d to %0d", test_name, what,
+             level ? "rose" : "fell", at_edge, first, last);
+    if (at_edge < first || at_edge > last || tb_if.irq_o !== level) begin
+      port_errors++;
+      $display("[%0t] IRQ ERROR: %s: irq_o %b, last change at edge %0d, expected in %0d to %0d",
+               $time, what, tb_if.irq_o, at_edge, first, last);
     end
-    @(posedge clk_i);
   endtask
 
   // Every guarded access once for every class, each refused while enabled.
@@ -809,7 +810,6 @@
   task automatic test_irq_counters();
     macl_sig_packet p;
     byte unsigned   bytes[$];
-    longint         at_edge;
     bit     [31:0]  data;
 
     load_random_full();
@@ -825,16 +825,10 @@
     p.keep[0] = 8'h7F;
     send(p);
     drain();
-    irq_edge(1, 0, at_edge);
-    $display("[%s] FRAMING: end event handed over at edge %0d, irq_o high at edge %0d", test_name,
-             sb.last_handover, at_edge);
-    check(at_edge > 0 && at_edge <= sb.last_handover + 2, "irq_o late for FRAMING");
+    check_irq_edge(1, sb.last_handover, sb.last_handover + 2, "FRAMING end event");
     check_counters();
     regs.write(REG_ERR_STATUS, 32'h1);
-    irq_edge(0, 0, at_edge);
-    $display("[%s] FRAMING cleared: B at edge %0d, irq_o low at edge %0d", test_name, axi.b_edge,
-             at_edge);
-    check(at_edge > 0 && at_edge <= axi.b_edge + 2, "irq_o late to fall");
+    check_irq_edge(0, axi.w_edge, axi.b_edge + 2, "FRAMING cleared");
 
     // oversize
     fill_random(bytes, 65600, 0);
@@ -851,10 +845,7 @@
     regs.read(count_addr(0), data);
     check_irq("BUSY masked");
     regs.write(REG_IRQ_ENABLE, 32'h04, 4'h1);
-    irq_edge(1, 0, at_edge);
-    $display("[%s] BUSY unmasked: B at edge %0d, irq_o high at edge %0d", test_name, axi.b_edge,
-             at_edge);
-    check(at_edge > 0 && at_edge <= axi.b_edge + 2, "irq_o late after IRQ_ENABLE");
+    check_irq_edge(1, axi.w_edge, axi.b_edge + 2, "BUSY unmasked");
     regs.write(REG_ERR_STATUS, 32'h4);
     check_irq("BUSY cleared");
 
@@ -863,8 +854,7 @@
     regs.write(REG_IRQ_ENABLE, 32'h7F);
     regs.write(REG_STAGE_META, 32'h0003_0000);
     regs.write(REG_TBL_CMD, tbl_cmd(0, 1, 0, 0));
-    irq_edge(1, 0, at_edge);
-    check(at_edge > 0 && at_edge <= axi.b_edge + 2, "irq_o late for ENTRY_LENGTH");
+    check_irq_edge(1, axi.w_edge, axi.b_edge + 2, "ENTRY_LENGTH refusal");
     regs.write(REG_ERR_STATUS, 32'h8);
     check_irq("ENTRY_LENGTH cleared");
     regs.write(count_addr(1), 32'h801);

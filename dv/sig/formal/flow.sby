@@ -8,7 +8,7 @@ mode prove
 depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D MACL_NO_ASSERT -I rtl/include rtl/sig/pkg/macl_sig_pkg.sv -f rtl/common/common.f -f rtl/sig/frontend/frontend.f -f rtl/sig/events/events.f macl_sig_flow_fv.sv --top macl_sig_flow_fv -G BeatBytes=2 -G RecordDepth=32

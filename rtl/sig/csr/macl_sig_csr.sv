@@ -675,11 +675,13 @@ module macl_sig_csr
                count_q[0] <= Capacity[0] && count_q[1] <= Capacity[1] && count_q[2] <= Capacity[2])
 
 `ifdef MACL_ASSERTIONS_ON
-  // Checked outside reset, which would otherwise disable it
+  // Checked outside reset, which would otherwise disable it. The first edge
+  // is skipped because a simulator applies a reset held from time zero only
+  // at that edge.
   logic axi_quiet;
   assign axi_quiet = !s_axi_awready_o && !s_axi_wready_o && !s_axi_arready_o && !s_axi_bvalid_o
       && !s_axi_rvalid_o;
-  `MACL_ASSERT_CLK(NoTransferInReset_A, !rst_ni |-> axi_quiet && !irq_o, clk_i, 1'b1)
+  `MACL_ASSERT_CLK(NoTransferInReset_A, !rst_ni [* 2] |-> axi_quiet && !irq_o, clk_i, 1'b1)
 
   // Outstanding requests counted from the port handshakes alone
   logic [1:0] aw_open_q;

@@ -26,6 +26,7 @@ TESTS += sig:boundary:110
 TESTS += sig:short_packets:111
 TESTS += sig:framing:112
 TESTS += sig:oversize:113
+TESTS += sig:count_saturation:130
 TESTS += sig:idle_gaps:114
 TESTS += sig:backpressure:115
 TESTS += sig:disable_reload:116

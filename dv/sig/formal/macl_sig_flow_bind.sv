@@ -15,6 +15,7 @@ bind macl_sig_top macl_sig_flow_sva #(
     .pay_last_i   (pay_last_i),
     .pay_tag_i    (pay_tag_i),
     .enable_i     (enable),
+    .idle_i       (frontend_idle && events_idle),
     .hit_i        (hit_c2),
     .id_i         (id_c2),
     .credit_ret_i (credit_ret),

@@ -544,6 +544,9 @@ module macl_sig_flow_fv
         if (want_q) assert (evt_valid);
         // the payload port is closed only while every credit is held
         assert (pay_ready == (up_q && (enable_i || in_packet_q) && held != HeldW'(RecordDepth)));
+        // both units idle exactly when no packet, beat, record or event is left
+        assert ((frontend_idle && events_idle)
+                == (!in_packet_q && in_flight == '0 && records_q == '0 && !evt_valid));
       end
 
       // ----------------------------------------------------------------------

@@ -23,6 +23,7 @@ module macl_sig_flow_sva
     input logic                 pay_last_i,
     input logic [    TAG_W-1:0] pay_tag_i,
     input logic                 enable_i,
+    input logic                 idle_i,
 
     // Lookup results at C2 and credits back to the front end
     input logic [BeatBytes-1:0][NUM_CLASSES-1:0]           hit_i,
@@ -329,5 +330,7 @@ module macl_sig_flow_sva
   `MACL_ASSERT(NoBubble_A, records_q != '0 && (!evt_valid_i || evt_ready_i) |=> evt_valid_i)
   `MACL_ASSERT(ReadyWithCredit_A,
                pay_ready_i == (up_q && (enable_i || in_packet_q) && held != HeldW'(RecordDepth)))
+  `MACL_ASSERT(IdleWhenEmpty_A,
+               idle_i == (!in_packet_q && in_flight == '0 && records_q == '0 && !evt_valid_i))
 
 endmodule

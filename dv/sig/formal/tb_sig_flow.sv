@@ -120,6 +120,7 @@ module tb_sig_flow
       .pay_last_i   (pay_last),
       .pay_tag_i    (pay_tag),
       .enable_i     (enable),
+      .idle_i       (frontend_idle && events_idle),
       .hit_i        (hit_c2),
       .id_i         (id_free),
       .credit_ret_i (credit_ret),

@@ -300,11 +300,13 @@ package macl_sig_tb_pkg;
       checked++;
       if (got !== x.evt)
         error($sformatf(
-              "event %0d at edge %0d\n  got      %s\n  expected %s",
+              "event %0d at edge %0d\n  got      %s (%h)\n  expected %s (%h)",
               checked,
               handover_edge,
               event_str(got),
-              event_str(x.evt)
+              got,
+              event_str(x.evt),
+              x.evt
               ));
 
       // Timing of Section 5.4
@@ -1110,6 +1112,9 @@ package macl_sig_tb_pkg;
       write(REG_CTRL, 32'h0);
       for (int unsigned i = 0; i < limit; i++) begin
         axi.read(REG_STATUS, status, poll_resp);
+        if (status[0] && (sb.outstanding() > 0 || drv.in_packet))
+          error($sformatf("STATUS.STOPPED with %0d events outstanding, inside a packet %0b",
+                          sb.outstanding(), drv.in_packet));
         if (status[0]) begin
           state = STATE_STOPPED;
           return;

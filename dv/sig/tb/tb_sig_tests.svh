@@ -947,6 +947,16 @@
     measured_run("after the burst", 1);
   endtask
 
+  // Match count saturation in an oversize packet that matches at every offset
+  task automatic test_count_saturation();
+    add_run_set();
+    mon.ready_percent = 100;
+    send(run_packet(66000));
+    send(run_packet(40));
+    drain(4000000);
+    check(sb.oversize == 1, "oversize end event");
+  endtask
+
   // --------------------------------------------------------------------------
   // Dispatcher
   // --------------------------------------------------------------------------
@@ -980,6 +990,7 @@
       "throughput":          test_throughput();
       "records":             test_records();
       "slack_burst":         test_slack_burst();
+      "count_saturation":    test_count_saturation();
       default:               fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -47,13 +47,11 @@ module macl_sig_index
   // Tables up to this size stay in flip-flops with a read port per lane
   localparam int unsigned MaxFlopBits = 4096;
 
-  function automatic int unsigned class_capacity(int unsigned cls);
-    case (cls)
-      0:       return Class0Capacity;
-      1:       return Class1Capacity;
-      default: return Class2Capacity;
-    endcase
-  endfunction
+  localparam int unsigned ClassCapacity[NUM_CLASSES] = '{
+      Class0Capacity,
+      Class1Capacity,
+      Class2Capacity
+  };
 
   // ==========================================================================
   // Table requests
@@ -116,7 +114,7 @@ module macl_sig_index
   // Lookup per class
   // ==========================================================================
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
-    localparam int unsigned Capacity = class_capacity(c);
+    localparam int unsigned Capacity = ClassCapacity[c];
     localparam int unsigned Buckets = Capacity / 4;
     localparam int unsigned BucketW = $clog2(Buckets);
     localparam int unsigned AddrW = (BucketW > 0) ? BucketW : 1;

@@ -44,13 +44,11 @@ module macl_sig_verify
       Class2Capacity_A,
       Class2Capacity >= 4 && Class2Capacity <= MAX_CAPACITY && (Class2Capacity & (Class2Capacity - 1)) == 0)
 
-  function automatic int unsigned class_capacity(int unsigned cls);
-    case (cls)
-      0:       return Class0Capacity;
-      1:       return Class1Capacity;
-      default: return Class2Capacity;
-    endcase
-  endfunction
+  localparam int unsigned ClassCapacity[NUM_CLASSES] = '{
+      Class0Capacity,
+      Class1Capacity,
+      Class2Capacity
+  };
 
   // ==========================================================================
   // Table requests
@@ -128,7 +126,7 @@ module macl_sig_verify
   // Lookup per class
   // ==========================================================================
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
-    localparam int unsigned Capacity = class_capacity(c);
+    localparam int unsigned Capacity = ClassCapacity[c];
     localparam int unsigned AddrW = $clog2(Capacity);
     localparam int unsigned KeyLen = class_key_len(c);
     localparam int unsigned MaxLen = class_max_len(c);

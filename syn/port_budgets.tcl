@@ -50,7 +50,7 @@ proc is_block_port {name direction} {
   global block_inputs block_outputs
   set design [current_design]
   regsub {\[.*$} $name {} name
-  if {$design eq "macl_top"} {
+  if {$design in {macl_top macl_sig_top}} {
     return 1
   }
   # A block port that is also an inter-unit net keeps the inter-unit budget

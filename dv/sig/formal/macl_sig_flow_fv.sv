@@ -10,7 +10,8 @@ module macl_sig_flow_fv
     parameter int unsigned RecordDepth = 32,
     parameter bit          CheckOrder  = 1'b1,
     parameter bit          CheckCredit = 1'b1,
-    parameter bit          CheckFlow   = 1'b1
+    parameter bit          CheckFlow   = 1'b1,
+    parameter bit          CheckInduct = 1'b1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -552,90 +553,92 @@ module macl_sig_flow_fv
       // ----------------------------------------------------------------------
       // Induction invariants
       // ----------------------------------------------------------------------
-      // front end and delay line carry the modelled beats
-      assert (u_frontend.i0_valid_q == beat_q[0].valid);
-      assert (u_frontend.i1_valid_q == beat_q[1].valid);
-      for (int unsigned i = 0; i < MidStages; i++) begin
-        assert (mid_q[i].valid == beat_q[i+FRONTEND_STAGES].valid);
-        if (mid_q[i].valid) assert (mid_q[i].ctx == beat_q[i+FRONTEND_STAGES].ctx);
-      end
-      if (beat_q[0].valid) begin
-        assert (u_frontend.ctx_d == beat_q[0].ctx);
-        assert (u_frontend.i0_first_q == beat_q[0].first);
-        assert (in_packet_q == !beat_q[0].ctx.last);
-      end
-      if (beat_q[1].valid) assert (u_frontend.ctx_q == beat_q[1].ctx);
-      assert (u_frontend.in_packet_q == in_packet_q);
-      if (in_packet_q && beat_q[0].valid) begin
-        assert (u_frontend.next_offset == offset_q);
-        assert (u_frontend.err_seen == err_q);
-        assert (u_frontend.tag == tag_q);
-      end
-      if (in_packet_q && !beat_q[0].valid) begin
-        assert (u_frontend.pkt_offset_q == offset_q);
-        assert (u_frontend.pkt_err_q == err_q);
-        assert (u_frontend.pkt_tag_q == tag_q);
-      end
-      assert (u_frontend.credit_free_q == (up_q && credits != '0));
-
-      // records and store pointers
-      assert (HeldW'(records_q) == records);
-      assert (&bank_agree);
-      assert (store_level <= CreditW'(StoreDepth));
-      if (store_level != '0) assert (u_events.head_valid_q);
-      if (u_events.head_valid_q) begin
-        assert (u_events.head_remaining_q != '0 || u_events.head_ctx_q.last);
-      end
-      for (int unsigned i = 0; i < StoreDepth; i++) begin
-        if (stored_live[i]) begin
-          assert (stored[i][RecordW-1-:NumHits] != '0 || macl_sig_ctx_t'(stored[i][CtxW-1:0]).last);
+      if (CheckInduct) begin
+        // front end and delay line carry the modelled beats
+        assert (u_frontend.i0_valid_q == beat_q[0].valid);
+        assert (u_frontend.i1_valid_q == beat_q[1].valid);
+        for (int unsigned i = 0; i < MidStages; i++) begin
+          assert (mid_q[i].valid == beat_q[i+FRONTEND_STAGES].valid);
+          if (mid_q[i].valid) assert (mid_q[i].ctx == beat_q[i+FRONTEND_STAGES].ctx);
         end
-      end
-      if (store_level == CreditW'(StoreDepth)) begin
-        assert (store_wr == store_rd);
-      end else begin
-        assert (store_wr == StorePtrW'(((StorePtrW + 1)'(store_rd) + (StorePtrW + 1)'(store_level))
-                                       % (StorePtrW + 1)'(StoreDepth)));
-      end
-      assert (store_rd < StorePtrW'(StoreDepth));
+        if (beat_q[0].valid) begin
+          assert (u_frontend.ctx_d == beat_q[0].ctx);
+          assert (u_frontend.i0_first_q == beat_q[0].first);
+          assert (in_packet_q == !beat_q[0].ctx.last);
+        end
+        if (beat_q[1].valid) assert (u_frontend.ctx_q == beat_q[1].ctx);
+        assert (u_frontend.in_packet_q == in_packet_q);
+        if (in_packet_q && beat_q[0].valid) begin
+          assert (u_frontend.next_offset == offset_q);
+          assert (u_frontend.err_seen == err_q);
+          assert (u_frontend.tag == tag_q);
+        end
+        if (in_packet_q && !beat_q[0].valid) begin
+          assert (u_frontend.pkt_offset_q == offset_q);
+          assert (u_frontend.pkt_err_q == err_q);
+          assert (u_frontend.pkt_tag_q == tag_q);
+        end
+        assert (u_frontend.credit_free_q == (up_q && credits != '0));
 
-      // match count between the serializer and the port
-      if (evt_valid && evt.is_end) begin
-        assert (u_events.count_q == '0);
-        if (!fresh) assert (matches_q == '0);
-      end else if (fresh && evt.is_match && matches_q != CountMax) begin
-        assert (u_events.count_q == matches_q + 1'b1);
-      end else begin
-        assert (u_events.count_q == matches_q);
-      end
-
-      // tracked beat in the pipeline, in the store, in the head register
-      if (track_q == TRACK_PIPE) begin
-        assert (age_q != '0 && age_q <= AgeW'(Stages));
-        assert (beat_q[age_q-1'b1].valid);
-      end
-      if (track_q == TRACK_WAIT) begin
-        assert (age_q > AgeW'(Stages) && age_q <= AgeW'(LATENCY));
-        assert (left_q == (track_hits_q & left_q));
-        if (!started_q) assert (left_q == track_hits_q && end_left_q == track_ctx_q.last);
-        assert (end_left_q || !track_ctx_q.last || started_q);
-        if (closed_q) begin
-          assert (ahead_q == '0 && own && done_q);
+        // records and store pointers
+        assert (HeldW'(records_q) == records);
+        assert (&bank_agree);
+        assert (store_level <= CreditW'(StoreDepth));
+        if (store_level != '0) assert (u_events.head_valid_q);
+        if (u_events.head_valid_q) begin
+          assert (u_events.head_remaining_q != '0 || u_events.head_ctx_q.last);
+        end
+        for (int unsigned i = 0; i < StoreDepth; i++) begin
+          if (stored_live[i]) begin
+            assert (stored[i][RecordW-1-:NumHits] != '0 || macl_sig_ctx_t'(stored[i][CtxW-1:0]).last);
+          end
+        end
+        if (store_level == CreditW'(StoreDepth)) begin
+          assert (store_wr == store_rd);
         end else begin
-          assert (HeldW'(ahead_q) < records);
+          assert (store_wr == StorePtrW'(((StorePtrW + 1)'(store_rd) + (StorePtrW + 1)'(store_level))
+                                         % (StorePtrW + 1)'(StoreDepth)));
         end
-        if (!closed_q && ahead_q != '0) begin
-          assert (!started_q);
-          assert (track_record == {track_hits_q, track_ids_q, track_ctx_q});
+        assert (store_rd < StorePtrW'(StoreDepth));
+
+        // match count between the serializer and the port
+        if (evt_valid && evt.is_end) begin
+          assert (u_events.count_q == '0);
+          if (!fresh) assert (matches_q == '0);
+        end else if (fresh && evt.is_match && matches_q != CountMax) begin
+          assert (u_events.count_q == matches_q + 1'b1);
+        end else begin
+          assert (u_events.count_q == matches_q);
         end
-        if (!closed_q && ahead_q == '0) begin
-          assert (u_events.head_valid_q);
-          assert (u_events.head_remaining_q == left_after);
-          assert (u_events.head_ids_q == track_ids_q);
-          assert (u_events.head_ctx_q == track_ctx_q);
-          assert (end_after == track_ctx_q.last);
+
+        // tracked beat in the pipeline, in the store, in the head register
+        if (track_q == TRACK_PIPE) begin
+          assert (age_q != '0 && age_q <= AgeW'(Stages));
+          assert (beat_q[age_q-1'b1].valid);
         end
-        if (own_q) assert (ahead_q == '0);
+        if (track_q == TRACK_WAIT) begin
+          assert (age_q > AgeW'(Stages) && age_q <= AgeW'(LATENCY));
+          assert (left_q == (track_hits_q & left_q));
+          if (!started_q) assert (left_q == track_hits_q && end_left_q == track_ctx_q.last);
+          assert (end_left_q || !track_ctx_q.last || started_q);
+          if (closed_q) begin
+            assert (ahead_q == '0 && own && done_q);
+          end else begin
+            assert (HeldW'(ahead_q) < records);
+          end
+          if (!closed_q && ahead_q != '0) begin
+            assert (!started_q);
+            assert (track_record == {track_hits_q, track_ids_q, track_ctx_q});
+          end
+          if (!closed_q && ahead_q == '0) begin
+            assert (u_events.head_valid_q);
+            assert (u_events.head_remaining_q == left_after);
+            assert (u_events.head_ids_q == track_ids_q);
+            assert (u_events.head_ctx_q == track_ctx_q);
+            assert (end_after == track_ctx_q.last);
+          end
+          if (own_q) assert (ahead_q == '0);
+        end
       end
     end
   end

@@ -34,15 +34,6 @@ module macl_sig_index
 );
 
   `MACL_ASSERT_STATIC(FiveStages_A, INDEX_STAGES == 5)
-  `MACL_ASSERT_STATIC(
-      Class0Capacity_A,
-      Class0Capacity >= 4 && Class0Capacity <= MAX_CAPACITY && (Class0Capacity & (Class0Capacity - 1)) == 0)
-  `MACL_ASSERT_STATIC(
-      Class1Capacity_A,
-      Class1Capacity >= 4 && Class1Capacity <= MAX_CAPACITY && (Class1Capacity & (Class1Capacity - 1)) == 0)
-  `MACL_ASSERT_STATIC(
-      Class2Capacity_A,
-      Class2Capacity >= 4 && Class2Capacity <= MAX_CAPACITY && (Class2Capacity & (Class2Capacity - 1)) == 0)
 
   // Tables up to this size stay in flip-flops with a read port per lane
   localparam int unsigned MaxFlopBits = 4096;
@@ -120,6 +111,10 @@ module macl_sig_index
     localparam int unsigned AddrW = (BucketW > 0) ? BucketW : 1;
     localparam bit UseFlops = (Buckets * PILOT_W <= MaxFlopBits);
 
+    `MACL_ASSERT_STATIC(
+        CapacityPowerOfTwo_A,
+        Capacity >= 4 && Capacity <= MAX_CAPACITY && (Capacity & (Capacity - 1)) == 0)
+
     logic [   SIZE_W-1:0]                    count_q;
     logic [BeatBytes-1:0]                    valid_p0_q;
     logic [BeatBytes-1:0][        AddrW-1:0] addr_p0_q;
@@ -153,16 +148,19 @@ module macl_sig_index
     // P0: bucket address and hash folds
     // ------------------------------------------------------------------------
     for (genvar j = 0; j < BeatBytes; j++) begin : g_p0
-      logic [AddrW-1:0] bucket;
-      logic             unused_hash;
+      macl_sig_hash_t             hash;
+      logic           [AddrW-1:0] bucket;
+      logic                       unused_hash;
+
+      assign hash = hash_i[j][c];
 
       if (BucketW > 0) begin : g_bucket
-        assign bucket = hash_i[j][c].ha[HASH_W-1-:AddrW];
+        assign bucket = hash.ha[HASH_W-1-:AddrW];
       end else begin : g_one_bucket
         assign bucket = '0;
       end
 
-      assign unused_hash = ^{hash_i[j][c].ha[HASH_W-1-BucketW:FOLD_W], hash_i[j][c].hb[HASH_W-1:FOLD_W]};
+      assign unused_hash = ^{hash.ha[HASH_W-1-BucketW:FOLD_W], hash.hb[HASH_W-1:FOLD_W]};
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -174,8 +172,8 @@ module macl_sig_index
 
       always_ff @(posedge clk_i) begin
         addr_p0_q[j] <= table_class[c] ? table_req_i.index[AddrW-1:0] : bucket;
-        f1_p0_q[j]   <= hash_i[j][c].ha[FOLD_W-1:0];
-        f2_p0_q[j]   <= hash_i[j][c].hb[FOLD_W-1:0] | FOLD_W'(1);
+        f1_p0_q[j]   <= hash.ha[FOLD_W-1:0];
+        f2_p0_q[j]   <= hash.hb[FOLD_W-1:0] | FOLD_W'(1);
       end
 
       assign table_en[j] = valid_p0_q[j] || table_valid_p0_q[c];

@@ -34,15 +34,6 @@ module macl_sig_verify
 );
 
   `MACL_ASSERT_STATIC(FourStages_A, VERIFY_STAGES == 4)
-  `MACL_ASSERT_STATIC(
-      Class0Capacity_A,
-      Class0Capacity >= 4 && Class0Capacity <= MAX_CAPACITY && (Class0Capacity & (Class0Capacity - 1)) == 0)
-  `MACL_ASSERT_STATIC(
-      Class1Capacity_A,
-      Class1Capacity >= 4 && Class1Capacity <= MAX_CAPACITY && (Class1Capacity & (Class1Capacity - 1)) == 0)
-  `MACL_ASSERT_STATIC(
-      Class2Capacity_A,
-      Class2Capacity >= 4 && Class2Capacity <= MAX_CAPACITY && (Class2Capacity & (Class2Capacity - 1)) == 0)
 
   localparam int unsigned ClassCapacity[NUM_CLASSES] = '{
       Class0Capacity,
@@ -132,6 +123,10 @@ module macl_sig_verify
     localparam int unsigned MaxLen = class_max_len(c);
     localparam int unsigned LenW = class_len_w(c);
     localparam int unsigned EntryW = class_entry_w(c);
+
+    `MACL_ASSERT_STATIC(
+        CapacityPowerOfTwo_A,
+        Capacity >= 4 && Capacity <= MAX_CAPACITY && (Capacity & (Capacity - 1)) == 0)
 
     typedef struct packed {
       logic [MaxLen-1:0][7:0] bytes;

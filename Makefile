@@ -54,6 +54,7 @@ BENCHES   :=
 TESTS     :=
 BIND_SRCS :=
 OFFLINE_TESTS :=
+NOCOV_TESTS :=
 include $(sort $(wildcard dv/*.mk dv/*/*.mk dv/*/*/*.mk))
 
 define BENCH_RULES
@@ -81,8 +82,9 @@ test:
 	@BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_tests.sh "$(TESTS_FILTER)" $(TESTS)
 
 # Merges the data files of the last `make test`, one per test of TESTS
+# except those of NOCOV_TESTS, which write none by design
 coverage:
-	@dv/coverage/coverage.py --build $(BUILD) $(TESTS)
+	@dv/coverage/coverage.py --build $(BUILD) --no-data "$(NOCOV_TESTS)" $(TESTS)
 
 # ----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on each shipped file list, C syntax of the

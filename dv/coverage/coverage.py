@@ -14,6 +14,8 @@ import sys
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+# Folder of the signature matcher under rtl/ and dv/
+SIG_FOLDER = "sig"
 
 
 def fail(errors, message):
@@ -44,6 +46,10 @@ def span_lines(fields):
         low, _, high = part.partition("-")
         lines.extend(range(int(low), int(high or low) + 1))
     return lines
+
+
+def is_sig_path(path):
+    return path.split("/")[1:2] == [SIG_FOLDER]
 
 
 def source_path(path, root):
@@ -84,20 +90,32 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--no-data", default="", metavar="TESTS",
+                        help="tests of the list that write no coverage data by design")
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
     root = os.getcwd()
     errors = []
     out = os.path.join(args.build, "coverage")
 
-    # Data files, one per test
+    # Data files, one per test. A test that writes no data must be named,
+    # and a named test that leaves a data file is an error as well.
+    no_data = set(args.no_data.split())
+    for test in sorted(no_data - set(args.tests)):
+        fail(errors, f"{test} is listed as writing no coverage data but is not a test")
     data = []
     for test in args.tests:
         name = os.path.join(out, test.replace(":", "_") + ".dat")
+        if test in no_data:
+            if os.path.exists(name):
+                fail(errors, f"{test} is listed as writing no coverage data but wrote {name}")
+            continue
         if os.path.isfile(name):
             data.append(name)
         else:
             fail(errors, f"no coverage data for {test} ({name})")
+    if no_data:
+        print(f"no coverage data by design: {' '.join(sorted(no_data))}")
     if not data:
         fail(errors, "no coverage data at all")
         return 1
@@ -168,9 +186,13 @@ def main():
     for key in sorted(set(exclusions) - used):
         fail(errors, f"exclusion {key[0]}:{key[1]} matches no coverage point")
 
-    # Per unit
+    # Per unit, a folder under rtl/ for the classifier and the shared
+    # wrappers, a folder under rtl/sig/ for the signature matcher
     def unit_of(path):
-        return path.split("/")[1]
+        parts = path.split("/")
+        if parts[1] == SIG_FOLDER and len(parts) > 3:
+            return f"{SIG_FOLDER}/{parts[2]}"
+        return parts[1]
 
     totals = collections.defaultdict(lambda: [0, 0, 0, 0])
     for (path, _), count in lines.items():
@@ -185,24 +207,28 @@ def main():
     def percent(hit, total):
         return 100.0 * hit / total if total else 100.0
 
-    print(f"{'Unit':<10} {'Lines':>13} {'%':>6} {'Branches':>13} {'%':>6}")
-    overall = [0, 0, 0, 0]
-    for unit in sorted(totals):
-        entry = totals[unit]
-        overall = [a + b for a, b in zip(overall, entry)]
-        line_pct = percent(entry[0], entry[1])
-        branch_pct = percent(entry[2], entry[3])
-        print(f"{unit:<10} {entry[0]:>6}/{entry[1]:<6} {line_pct:>6.1f} "
-              f"{entry[2]:>6}/{entry[3]:<6} {branch_pct:>6.1f}")
+    # Each block has its own units and total
+    print(f"{'Unit':<14} {'Lines':>13} {'%':>6} {'Branches':>13} {'%':>6}")
+    for block, label in ((False, "total"), (True, f"{SIG_FOLDER} total")):
+        overall = [0, 0, 0, 0]
+        for unit in sorted(u for u in totals if u.startswith(SIG_FOLDER + "/") == block):
+            entry = totals[unit]
+            overall = [a + b for a, b in zip(overall, entry)]
+            line_pct = percent(entry[0], entry[1])
+            branch_pct = percent(entry[2], entry[3])
+            print(f"{unit:<14} {entry[0]:>6}/{entry[1]:<6} {line_pct:>6.1f} "
+                  f"{entry[2]:>6}/{entry[3]:<6} {branch_pct:>6.1f}")
+            if line_pct < LINE_TARGET or branch_pct < BRANCH_TARGET:
+                fail(errors, f"unit {unit} below {LINE_TARGET:.0f}% lines or "
+                     f"{BRANCH_TARGET:.0f}% branches")
+        if not overall[1]:
+            continue
+        line_pct = percent(overall[0], overall[1])
+        branch_pct = percent(overall[2], overall[3])
+        print(f"{label:<14} {overall[0]:>6}/{overall[1]:<6} {line_pct:>6.1f} "
+              f"{overall[2]:>6}/{overall[3]:<6} {branch_pct:>6.1f}")
         if line_pct < LINE_TARGET or branch_pct < BRANCH_TARGET:
-            fail(errors, f"unit {unit} below {LINE_TARGET:.0f}% lines or "
-                 f"{BRANCH_TARGET:.0f}% branches")
-    line_pct = percent(overall[0], overall[1])
-    branch_pct = percent(overall[2], overall[3])
-    print(f"{'total':<10} {overall[0]:>6}/{overall[1]:<6} {line_pct:>6.1f} "
-          f"{overall[2]:>6}/{overall[3]:<6} {branch_pct:>6.1f}")
-    if line_pct < LINE_TARGET or branch_pct < BRANCH_TARGET:
-        fail(errors, "total below target")
+            fail(errors, f"{label} below target")
 
     # Holes
     holes = os.path.join(out, "holes.txt")
@@ -216,7 +242,12 @@ def main():
             handle.write(f"bin     {path}:{line} {label}\n")
 
     empty = sorted(key for key, count in bins.items() if count == 0)
-    print(f"{len(bins) - len(empty)} of {len(bins)} cover bins hit")
+    for block, label in ((False, ""), (True, f"{SIG_FOLDER}: ")):
+        block_bins = [key for key in bins if is_sig_path(key[0]) == block]
+        if block_bins:
+            block_empty = [key for key in empty if is_sig_path(key[0]) == block]
+            print(f"{label}{len(block_bins) - len(block_empty)} of {len(block_bins)} "
+                  "cover bins hit")
     for path, line, label in empty:
         fail(errors, f"empty bin {label} ({path}:{line})")
     if not bins:

@@ -47,3 +47,4 @@ TESTS += sig:latency:126
 TESTS += sig:throughput:127
 TESTS += sig:records:128
 TESTS += sig:slack_burst:129
+sig_SRCS += dv/sig/coverage/macl_sig_cover.sv

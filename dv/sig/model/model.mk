@@ -14,8 +14,7 @@ SIG_MODEL_DEPS := $(SIG_MODEL_DIR)/macl_sig_model.h
 # Self-test, compiled with gcc and started by the test runner
 # ----------------------------------------------------------------------------
 # The runner passes simulator arguments, which the program ignores. It writes
-# no coverage data, so it stays out of TESTS while make coverage expects a
-# data file for every test there.
+# no coverage data, so make coverage is told not to expect a file from it.
 SIG_CC         ?= gcc
 SIG_CFLAGS     := -O2 -std=gnu11 -Wall -Wextra
 sig_model_TOP  := sig_model_test
@@ -28,7 +27,8 @@ $(BUILD)/sim/sig_model/Vsig_model_test: $(SIG_MODEL_SRCS) $(SIG_MODEL_DEPS) \
 .PHONY: bench-sig_model sig-model-test
 bench-sig_model: $(BUILD)/sim/sig_model/Vsig_model_test
 
-OFFLINE_TESTS += sig_model:selftest:1
+TESTS       += sig_model:selftest:1
+NOCOV_TESTS += sig_model:selftest:1
 
 sig-model-test:
 	@BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_tests.sh . sig_model:selftest:1

@@ -13,6 +13,9 @@ package macl_sig_tb_pkg;
   import macl_sig_pkg::*;
   import macl_sig_model_pkg::*;
 
+  // Builder control outside the model package
+  import "DPI-C" function void macl_sig_build_pilot_limit(input int limit);
+
   // --------------------------------------------------------------------------
   // Register map
   // --------------------------------------------------------------------------

@@ -297,10 +297,19 @@ module tb_sig;
     end
   endtask
 
+  // The builder starts its seed sequence at 0, the reset value of SEEDn. A
+  // short pilot search per bucket makes it move on to nonzero seeds, so the
+  // seed registers take part; the full search is the fallback.
   task automatic build_tables();
     int result;
 
+    macl_sig_build_pilot_limit(3072);
     result = macl_sig_build_all();
+    macl_sig_build_pilot_limit(65536);
+    if (result != 0) begin
+      $display("[%s] no build with 3,072 pilots per bucket, built with all 65,536", test_name);
+      result = macl_sig_build_all();
+    end
     check(result == 0, "table build failed");
     for (int c = 0; c < NUM_CLASSES; c++) begin
       $display("[%s] class %0d: %0d signatures, seed %h after %0d tries", test_name, c,

@@ -78,22 +78,22 @@ module macl_sig_flow_fv
   // ==========================================================================
   // Units under proof
   // ==========================================================================
-  logic                                             pay_ready;
-  logic                                             frontend_idle;
-  logic          [                           1:0]   credit_ret;
-  logic                                             beat_valid_i1;
-  macl_sig_ctx_t                                    ctx_i1;
-  logic          [HIST_BYTES+BeatBytes-1:0][7:0]    window_i1;
-  logic          [         BeatBytes-1:0][SIG_LEN_W-1:0] avail_i1;
-  hits_t                                            key_valid_i1;
-  logic                                             beat_valid_c2;
-  macl_sig_ctx_t                                    ctx_c2;
-  hits_t                                            key_valid_c2;
-  hits_t                                            hit_c2;
-  logic                                             evt_valid;
-  macl_sig_event_t                                  evt;
-  logic                                             events_idle;
-  macl_sig_stat_t                                   stat;
+  logic                                                      pay_ready;
+  logic                                                      frontend_idle;
+  logic            [                     1:0]                credit_ret;
+  logic                                                      beat_valid_i1;
+  macl_sig_ctx_t                                             ctx_i1;
+  logic            [HIST_BYTES+BeatBytes-1:0][          7:0] window_i1;
+  logic            [           BeatBytes-1:0][SIG_LEN_W-1:0] avail_i1;
+  hits_t                                                     key_valid_i1;
+  logic                                                      beat_valid_c2;
+  macl_sig_ctx_t                                             ctx_c2;
+  hits_t                                                     key_valid_c2;
+  hits_t                                                     hit_c2;
+  logic                                                      evt_valid;
+  macl_sig_event_t                                           evt;
+  logic                                                      events_idle;
+  macl_sig_stat_t                                            stat;
 
   macl_sig_frontend #(
       .BeatBytes  (BeatBytes),
@@ -169,18 +169,18 @@ module macl_sig_flow_fv
   // ==========================================================================
   // Packet model at intake
   // ==========================================================================
-  logic                 accept;
-  logic                 in_packet_q;
-  logic [  PacketW-1:0] offset_q;
-  logic                 err_q;
-  logic [    TAG_W-1:0] tag_q;
-  logic                 first;
-  logic [  PacketW-1:0] base;
-  logic [   CountW-1:0] last_count;
-  logic [  PacketW-1:0] length_raw;
-  logic                 keep_ok;
-  logic                 err;
-  macl_sig_ctx_t        ctx_new;
+  logic                        accept;
+  logic                        in_packet_q;
+  logic          [PacketW-1:0] offset_q;
+  logic                        err_q;
+  logic          [  TAG_W-1:0] tag_q;
+  logic                        first;
+  logic          [PacketW-1:0] base;
+  logic          [ CountW-1:0] last_count;
+  logic          [PacketW-1:0] length_raw;
+  logic                        keep_ok;
+  logic                        err;
+  macl_sig_ctx_t               ctx_new;
 
   assign accept = pay_valid_i && pay_ready;
   assign first  = !in_packet_q;
@@ -228,16 +228,16 @@ module macl_sig_flow_fv
   // Beats in flight and records held
   // ==========================================================================
   // beat_q[i] holds the beat accepted i+1 edges ago, beat_q[Stages-1] is at C2
-  beat_t [Stages-1:0] beat_q;
-  logic  [ HeldW-1:0] in_flight;
+  beat_t [ Stages-1:0] beat_q;
+  logic  [  HeldW-1:0] in_flight;
   logic  [CreditW-1:0] records_q;
-  logic  [ HeldW-1:0] held;
-  beat_t              c2;
-  logic               c2_event;
-  logic               record_new;
-  logic               eventless;
-  logic  [       1:0] record_ret;
-  logic               record_done;
+  logic  [  HeldW-1:0] held;
+  beat_t               c2;
+  logic                c2_event;
+  logic                record_new;
+  logic                eventless;
+  logic  [        1:0] record_ret;
+  logic                record_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -278,15 +278,15 @@ module macl_sig_flow_fv
   // Event port
   // ==========================================================================
   // An event is fresh in the first cycle that it is presented.
-  logic            port_free_q;
-  logic            hold_q;
-  macl_sig_event_t held_evt_q;
-  logic            done_q;
-  logic            had_record_q;
-  logic            want_q;
-  logic            up_q;
-  logic            fresh;
-  logic [COUNT_W-1:0] matches_q;
+  logic                          port_free_q;
+  logic                          hold_q;
+  macl_sig_event_t               held_evt_q;
+  logic                          done_q;
+  logic                          had_record_q;
+  logic                          want_q;
+  logic                          up_q;
+  logic                          fresh;
+  logic            [COUNT_W-1:0] matches_q;
 
   assign fresh = evt_valid && port_free_q;
 
@@ -340,9 +340,9 @@ module macl_sig_flow_fv
   hits_t                       left_after;
   logic                        end_after;
   logic                        finished;
-  logic          [    ID_W-1:0] pick_id;
-  logic          [   LaneW-1:0] pick_lane;
-  logic          [  CLASS_W-1:0] pick_cls;
+  logic          [   ID_W-1:0] pick_id;
+  logic          [  LaneW-1:0] pick_lane;
+  logic          [CLASS_W-1:0] pick_cls;
 
   assign at_c2 = (track_q == TRACK_PIPE) && (age_q == AgeW'(Stages));
   assign own   = fresh && own_q;
@@ -370,13 +370,13 @@ module macl_sig_flow_fv
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      track_q   <= TRACK_IDLE;
-      age_q     <= '0;
-      ahead_q   <= '0;
-      closed_q  <= 1'b0;
-      started_q <= 1'b0;
-      own_q     <= 1'b0;
-      left_q    <= '0;
+      track_q    <= TRACK_IDLE;
+      age_q      <= '0;
+      ahead_q    <= '0;
+      closed_q   <= 1'b0;
+      started_q  <= 1'b0;
+      own_q      <= 1'b0;
+      left_q     <= '0;
       end_left_q <= 1'b0;
     end else begin
       own_q <= (track_q == TRACK_WAIT) && (ahead_q == '0) && !closed_q;
@@ -421,14 +421,14 @@ module macl_sig_flow_fv
   // ==========================================================================
   // Design state named by the invariants
   // ==========================================================================
-  logic [CreditW-1:0]      credits;
-  logic [HeldW-1:0]        records;
-  logic [StorePtrW-1:0]    store_rd;
-  logic [StorePtrW-1:0]    store_wr;
-  logic [CreditW-1:0]      store_level;
-  logic [RecordW-1:0]      track_record;
-  logic [StorePtrW-1:0]    track_slot;
-  logic [NumBanks-1:0]     bank_agree;
+  logic [  CreditW-1:0] credits;
+  logic [    HeldW-1:0] records;
+  logic [StorePtrW-1:0] store_rd;
+  logic [StorePtrW-1:0] store_wr;
+  logic [  CreditW-1:0] store_level;
+  logic [  RecordW-1:0] track_record;
+  logic [StorePtrW-1:0] track_slot;
+  logic [ NumBanks-1:0] bank_agree;
 
   assign credits     = u_frontend.credits_q;
   assign store_level = CreditW'(u_events.store_level);
@@ -446,6 +446,7 @@ module macl_sig_flow_fv
 
   logic [StoreDepth-1:0][RecordW-1:0] stored;
   logic [StoreDepth-1:0]              stored_live;
+  logic [StoreDepth-1:0]              stored_event;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     localparam int unsigned Low = b * BankW;
@@ -464,9 +465,13 @@ module macl_sig_flow_fv
   // Entries between the read pointer and the level hold records
   always_comb begin
     for (int unsigned i = 0; i < StoreDepth; i++) begin
-      logic [StorePtrW:0] distance;
+      logic          [StorePtrW:0] distance;
+      macl_sig_ctx_t               entry_ctx;
+      entry_ctx = stored[i][CtxW-1:0];
+      stored_event[i] = (stored[i][RecordW-1-:NumHits] != '0) || entry_ctx.last;
       distance = (StorePtrW + 1)'(i) + (StorePtrW + 1)'(StoreDepth) - (StorePtrW + 1)'(store_rd);
-      if (distance >= (StorePtrW + 1)'(StoreDepth)) distance = distance - (StorePtrW + 1)'(StoreDepth);
+      if (distance >= (StorePtrW + 1)'(StoreDepth))
+        distance = distance - (StorePtrW + 1)'(StoreDepth);
       stored_live[i] = distance < (StorePtrW + 1)'(store_level);
     end
   end
@@ -535,6 +540,7 @@ module macl_sig_flow_fv
         assert (!(u_events.store_pop && u_events.store_empty));
         assert (HeldW'(credits) + records + in_flight == HeldW'(RecordDepth));
         assert (held <= HeldW'(RecordDepth));
+        assert (HeldW'(records_q) == records);
       end
 
       // ----------------------------------------------------------------------
@@ -549,6 +555,13 @@ module macl_sig_flow_fv
         assert ((frontend_idle && events_idle)
                 == (!in_packet_q && in_flight == '0 && records_q == '0 && !evt_valid));
       end
+
+      // ----------------------------------------------------------------------
+      // Reachability, for the cover run
+      // ----------------------------------------------------------------------
+      cover (own && !started_q && age_q == AgeW'(LATENCY) && track_hits_q != '0);
+      cover (own && finished && started_q && track_ctx_q.last && track_hits_q[1] != '0);
+      cover (credits == '0 && pay_valid_i && enable_i);
 
       // ----------------------------------------------------------------------
       // Induction invariants
@@ -581,7 +594,6 @@ module macl_sig_flow_fv
         assert (u_frontend.credit_free_q == (up_q && credits != '0));
 
         // records and store pointers
-        assert (HeldW'(records_q) == records);
         assert (&bank_agree);
         assert (store_level <= CreditW'(StoreDepth));
         if (store_level != '0) assert (u_events.head_valid_q);
@@ -590,7 +602,7 @@ module macl_sig_flow_fv
         end
         for (int unsigned i = 0; i < StoreDepth; i++) begin
           if (stored_live[i]) begin
-            assert (stored[i][RecordW-1-:NumHits] != '0 || macl_sig_ctx_t'(stored[i][CtxW-1:0]).last);
+            assert (stored_event[i]);
           end
         end
         if (store_level == CreditW'(StoreDepth)) begin

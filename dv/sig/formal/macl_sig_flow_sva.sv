@@ -28,7 +28,7 @@ module macl_sig_flow_sva
     // Lookup results at C2 and credits back to the front end
     input logic [BeatBytes-1:0][NUM_CLASSES-1:0]           hit_i,
     input logic [BeatBytes-1:0][NUM_CLASSES-1:0][ID_W-1:0] id_i,
-    input logic [                                     1:0] credit_ret_i,
+    input logic [          1:0]                            credit_ret_i,
 
     // Event stream
     input logic            evt_valid_i,
@@ -87,18 +87,18 @@ module macl_sig_flow_sva
   // ==========================================================================
   // Packet model at intake
   // ==========================================================================
-  logic                 accept;
-  logic                 in_packet_q;
-  logic [  PacketW-1:0] offset_q;
-  logic                 err_q;
-  logic [    TAG_W-1:0] tag_q;
-  logic                 first;
-  logic [  PacketW-1:0] base;
-  logic [   CountW-1:0] last_count;
-  logic [  PacketW-1:0] length_raw;
-  logic                 keep_ok;
-  logic                 err;
-  macl_sig_ctx_t        ctx_new;
+  logic                        accept;
+  logic                        in_packet_q;
+  logic          [PacketW-1:0] offset_q;
+  logic                        err_q;
+  logic          [  TAG_W-1:0] tag_q;
+  logic                        first;
+  logic          [PacketW-1:0] base;
+  logic          [ CountW-1:0] last_count;
+  logic          [PacketW-1:0] length_raw;
+  logic                        keep_ok;
+  logic                        err;
+  macl_sig_ctx_t               ctx_new;
 
   assign accept = pay_valid_i && pay_ready_i;
   assign first  = !in_packet_q;
@@ -183,27 +183,27 @@ module macl_sig_flow_sva
   // ==========================================================================
   // A record leaves this queue when its last event is presented, and the
   // record count drops when its credit comes back.
-  record_t              record_q  [RecordDepth];
-  logic    [  PtrW-1:0] wr_ptr_q;
-  logic    [  PtrW-1:0] rd_ptr_q;
-  logic    [ HeldW-1:0] owed_q;
-  logic    [CreditW-1:0] records_q;
-  hits_t                left_q;
-  logic                 started_q;
-  record_t              oldest;
-  hits_t                left;
-  hits_t                pick;
-  logic    [  ID_W-1:0] pick_id;
-  logic    [ LaneW-1:0] pick_lane;
-  logic    [CLASS_W-1:0] pick_cls;
-  logic    [ TimeW-1:0] oldest_age;
+  record_t                       record_q    [RecordDepth];
+  logic            [   PtrW-1:0] wr_ptr_q;
+  logic            [   PtrW-1:0] rd_ptr_q;
+  logic            [  HeldW-1:0] owed_q;
+  logic            [CreditW-1:0] records_q;
+  hits_t                         left_q;
+  logic                          started_q;
+  record_t                       oldest;
+  hits_t                         left;
+  hits_t                         pick;
+  logic            [   ID_W-1:0] pick_id;
+  logic            [  LaneW-1:0] pick_lane;
+  logic            [CLASS_W-1:0] pick_cls;
+  logic            [  TimeW-1:0] oldest_age;
 
-  logic                 port_free_q;
-  logic                 done_q;
-  logic                 fresh;
-  logic                 closes;
-  logic [COUNT_W-1:0]   matches_q;
-  macl_sig_event_t      expected;
+  logic                          port_free_q;
+  logic                          done_q;
+  logic                          fresh;
+  logic                          closes;
+  logic            [COUNT_W-1:0] matches_q;
+  macl_sig_event_t               expected;
 
   assign oldest     = record_q[rd_ptr_q];
   assign left       = started_q ? left_q : oldest.hits;
@@ -319,9 +319,9 @@ module macl_sig_flow_sva
 
   `MACL_ASSERT(StoreNotPushedFull_A, store_push_i |-> !store_full_i)
   `MACL_ASSERT(StoreNotPoppedEmpty_A, store_pop_i |-> !store_empty_i)
-  `MACL_ASSERT(CreditsConserved_A,
-               HeldW'(credits_i) + HeldW'(store_level_i) + HeldW'(head_valid_i) + in_flight
-               == HeldW'(RecordDepth))
+  `MACL_ASSERT(
+      CreditsConserved_A,
+      HeldW'(credits_i) + HeldW'(store_level_i) + HeldW'(head_valid_i) + in_flight == HeldW'(RecordDepth))
   `MACL_ASSERT(RecordsHeld_A, HeldW'(records_q) == HeldW'(store_level_i) + HeldW'(head_valid_i))
 
   // ==========================================================================

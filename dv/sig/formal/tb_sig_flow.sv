@@ -30,29 +30,29 @@ module tb_sig_flow
 
   always #5 clk_i = ~clk_i;
 
-  logic                                             pay_valid;
-  logic                                             pay_ready;
-  logic          [BeatBytes-1:0][7:0]               pay_data;
-  logic          [BeatBytes-1:0]                    pay_keep;
-  logic                                             pay_last;
-  logic          [TAG_W-1:0]                        pay_tag;
-  logic                                             enable;
-  logic          [1:0]                              credit_ret;
-  logic                                             frontend_idle;
-  logic                                             beat_valid_i1;
-  macl_sig_ctx_t                                    ctx_i1;
-  logic          [HIST_BYTES+BeatBytes-1:0][7:0]    window_i1;
-  logic          [BeatBytes-1:0][SIG_LEN_W-1:0]     avail_i1;
-  hits_t                                            key_valid_i1;
-  mid_t          [MidStages-1:0]                    mid_q;
-  hits_t                                            hit_free;
-  ids_t                                             id_free;
-  hits_t                                            hit_c2;
-  logic                                             evt_valid;
-  logic                                             evt_ready;
-  macl_sig_event_t                                  evt;
-  logic                                             events_idle;
-  macl_sig_stat_t                                   stat;
+  logic                                                      pay_valid;
+  logic                                                      pay_ready;
+  logic            [           BeatBytes-1:0][          7:0] pay_data;
+  logic            [           BeatBytes-1:0]                pay_keep;
+  logic                                                      pay_last;
+  logic            [               TAG_W-1:0]                pay_tag;
+  logic                                                      enable;
+  logic            [                     1:0]                credit_ret;
+  logic                                                      frontend_idle;
+  logic                                                      beat_valid_i1;
+  macl_sig_ctx_t                                             ctx_i1;
+  logic            [HIST_BYTES+BeatBytes-1:0][          7:0] window_i1;
+  logic            [           BeatBytes-1:0][SIG_LEN_W-1:0] avail_i1;
+  hits_t                                                     key_valid_i1;
+  mid_t            [           MidStages-1:0]                mid_q;
+  hits_t                                                     hit_free;
+  ids_t                                                      id_free;
+  hits_t                                                     hit_c2;
+  logic                                                      evt_valid;
+  logic                                                      evt_ready;
+  macl_sig_event_t                                           evt;
+  logic                                                      events_idle;
+  macl_sig_stat_t                                            stat;
 
   macl_sig_frontend #(
       .BeatBytes  (BeatBytes),

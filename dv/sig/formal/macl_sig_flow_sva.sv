@@ -199,7 +199,6 @@ module macl_sig_flow_sva
   logic            [  TimeW-1:0] oldest_age;
 
   logic                          port_free_q;
-  logic                          done_q;
   logic                          fresh;
   logic                          closes;
   logic            [COUNT_W-1:0] matches_q;
@@ -255,11 +254,9 @@ module macl_sig_flow_sva
       left_q      <= '0;
       started_q   <= 1'b0;
       port_free_q <= 1'b1;
-      done_q      <= 1'b0;
       matches_q   <= '0;
     end else begin
       port_free_q <= !evt_valid_i || evt_ready_i;
-      done_q      <= record_done;
       records_q   <= records_q + CreditW'(record_new) - CreditW'(record_done);
       if (record_new) begin
         wr_ptr_q <= (wr_ptr_q == PtrW'(RecordDepth - 1)) ? '0 : wr_ptr_q + 1'b1;

@@ -86,8 +86,9 @@ are OKAY (0) or SLVERR (2).
 synchronizer, so the block leaves reset at the second rising edge of
 ``clk_i`` after ``rst_ni`` rises. While the block is in reset, ``pay_ready_o``,
 ``evt_valid_o``, ``irq_o`` and every AXI valid and ready output are low, so no
-port takes a transfer. The AXI port accepts a request in the first cycle
-after reset ends.
+port takes a transfer. A master may offer an AXI request in the first cycle
+after reset ends. The AXI ready outputs come from registers, so they rise one
+cycle later, and the handshake follows then.
 
 Reset clears every register of Section 9 to its reset value, clears the
 packet state, the record FIFO and every credit, and leaves the matcher

@@ -25,10 +25,22 @@ UNITS      ?= macl_key_frontend macl_range_bank macl_stride_bank macl_match_redu
               macl_resolver macl_update_engine macl_csr
 PNR_JOBS   ?= 3
 
+# make synth TOP=sig takes the signature matcher instead of the classifier
+TOP        ?= acl
+ifeq ($(TOP),sig)
+TOP_VARS   := DESIGN_NAME=macl_sig_top DESIGN_NICKNAME=macl_sig
+STA_TCL    := $(abspath sta_sig.tcl)
+else ifeq ($(TOP),acl)
+TOP_VARS   :=
+STA_TCL    := $(abspath sta.tcl)
+else
+$(error TOP must be acl or sig)
+endif
+
 # The flow is not safe to run with -j or -k, so it gets no make flags of ours
 FLOW       := MAKEFLAGS= $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CONFIG) FLOW_HOME=$(FLOW_HOME) \
               NUM_CORES=$(NUM_CORES)
-ORFS       := $(FLOW) WORK_HOME=$(WORK) SIZE=$(SIZE)
+ORFS       := $(FLOW) WORK_HOME=$(WORK) SIZE=$(SIZE) $(TOP_VARS)
 UNIT_FLOW   = $(FLOW) WORK_HOME=$(PNR_WORK)/$(1) SIZE=layout DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1)
 
 # Yosys abc stalls when TMPDIR is long
@@ -44,7 +56,7 @@ synth: check-flow
 	$(MAKE) timing
 
 timing: check-flow
-	$(ORFS) run RUN_SCRIPT=$(abspath sta.tcl) RUN_LOG_NAME_STEM=1_3_sta
+	$(ORFS) run RUN_SCRIPT=$(STA_TCL) RUN_LOG_NAME_STEM=1_3_sta
 
 # Whole flow of every unit at the layout size, then sign-off timing. The
 # check reads every unit, so a unit that failed in the flow fails it too.

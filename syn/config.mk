@@ -13,6 +13,11 @@ export DESIGN_NAME        ?= macl_top
 export DESIGN_NICKNAME    ?= macl
 
 PROJECT_ROOT              := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# Signature matcher
+ifeq ($(DESIGN_NAME),macl_sig_top)
+RTL_LIST                  ?= $(PROJECT_ROOT)/rtl/sig/sig.f
+endif
 RTL_LIST                  ?= $(PROJECT_ROOT)/rtl/macl.f
 
 # Nested -f lists are expanded in order

@@ -133,6 +133,11 @@ set stages {
   {Reset synchronizer}  {u_reset_sync?*}
 }
 
+# A wrapper script for another top names its own stages
+if {[info exists top_stages]} {
+  set stages $top_stages
+}
+
 set labels {}
 foreach {label patterns} $stages {
   lappend labels $label

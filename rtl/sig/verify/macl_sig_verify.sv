@@ -137,7 +137,7 @@ module macl_sig_verify
     logic   [BeatBytes-1:0]             valid_e0_q;
     logic   [BeatBytes-1:0][ AddrW-1:0] addr_e0_q;
     logic   [BeatBytes-1:0]             table_en;
-    logic                               table_we;
+    logic   [BeatBytes-1:0]             table_we_e0_q;
     entry_t                             table_word;
     entry_t [BeatBytes-1:0]             entry_e1;
     logic   [BeatBytes-1:0]             valid_e1_q;
@@ -151,7 +151,6 @@ module macl_sig_verify
     // ------------------------------------------------------------------------
     // Stored word
     // ------------------------------------------------------------------------
-    assign table_we          = table_valid_e0_q[c] && table_write_e0_q;
     assign table_word.bytes  = table_entry_e0_q.bytes[MaxLen-1:0];
     assign table_word.length = LenW'(table_entry_e0_q.length - SIG_LEN_W'(KeyLen));
     assign table_word.id     = table_entry_e0_q.id;
@@ -190,6 +189,17 @@ module macl_sig_verify
         addr_e0_q[j] <= table_class[c] ? table_req_i.index[AddrW-1:0] : index_i[j][c][AddrW-1:0];
       end
 
+      // Write enable per copy, so that it loads only the macros of its lane.
+      // The lane's lookup valid, never set during a request, makes the copies
+      // differ, which keeps synthesis from merging them into one flop.
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          table_we_e0_q[j] <= 1'b0;
+        end else begin
+          table_we_e0_q[j] <= table_class[c] && table_req_i.write && !lookup_valid_i[j][c];
+        end
+      end
+
       assign table_en[j] = valid_e0_q[j] || table_valid_e0_q[c];
 
       // ----------------------------------------------------------------------
@@ -201,7 +211,7 @@ module macl_sig_verify
       ) u_entry_ram (
           .clk_i  (clk_i),
           .en_i   (table_en[j]),
-          .we_i   (table_we),
+          .we_i   (table_we_e0_q[j]),
           .addr_i (addr_e0_q[j]),
           .wdata_i(table_word),
           .rdata_o(entry_e1[j])

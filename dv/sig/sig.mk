@@ -8,9 +8,9 @@ SIG_TB_SRCS := dv/sig/tb/macl_sig_tb_if.sv dv/sig/tb/macl_sig_tb_pkg.sv dv/sig/t
 BENCHES   += sig
 sig_TOP   := tb_sig
 sig_SRCS   = -f rtl/sig/sig.f $(SIG_MODEL_PKG) $(SIG_TB_SRCS) \
-             $(SIG_MODEL_SRCS) +incdir+dv/sig/tb -CFLAGS -I$(CURDIR)/dv/sig/model
+             $(SIG_MODEL_SRCS)
 sig_FLAGS := -Wno-MULTIDRIVEN
-sig_DEPS   = dv/sig/tb/tb_sig_tests.svh dv/sig/model/macl_sig_model.h
+sig_DEPS   = $(SIG_MODEL_DEPS)
 
 # Sets, traffic and sequences
 TESTS += sig:random_full:101

@@ -93,9 +93,7 @@ package macl_sig_tb_pkg;
           e.oversize
       );
     if (e.is_match && !e.is_end)
-      return $sformatf(
-          "match tag %04h class %0d id %04h offset %0d", e.tag, e.cls, e.id, e.offset
-      );
+      return $sformatf("match tag %04h class %0d id %04h offset %0d", e.tag, e.cls, e.id, e.offset);
     return $sformatf("malformed %h", e);
   endfunction
 
@@ -146,10 +144,10 @@ package macl_sig_tb_pkg;
   // ==========================================================================
   // A packet as beats on the port. gap[b] idle cycles come before beat b.
   class macl_sig_packet;
-    bit [TAG_W-1:0]                      tag;
-    logic [BEAT_BYTES-1:0][7:0]          data [$];
-    logic [BEAT_BYTES-1:0]               keep [$];
-    int unsigned                         gap  [$];
+    bit          [     TAG_W-1:0]      tag;
+    logic        [BEAT_BYTES-1:0][7:0] data[$];
+    logic        [BEAT_BYTES-1:0]      keep[$];
+    int unsigned                       gap [$];
 
     function new(bit [TAG_W-1:0] tag);
       this.tag = tag;
@@ -202,30 +200,30 @@ package macl_sig_tb_pkg;
       longint          beat_serial;
     } expected_t;
 
-    expected_t       exp_q          [$];
-    longint          beat_serial;
-    longint          last_handover;
-    int              errors;
-    int              checked;
-    int unsigned     packets;
-    int unsigned     match_count;
-    int unsigned     framing;
-    int unsigned     oversize;
-    bit              sticky_framing;
-    bit              sticky_oversize;
-    int              max_errors     = 10;
+    expected_t   exp_q           [$];
+    longint      beat_serial;
+    longint      last_handover;
+    int          errors;
+    int          checked;
+    int unsigned packets;
+    int unsigned match_count;
+    int unsigned framing;
+    int unsigned oversize;
+    bit          sticky_framing;
+    bit          sticky_oversize;
+    int          max_errors           = 10;
 
     // latency of events that found the port free
-    int unsigned     latency_checked;
-    int unsigned     latency_min;
-    int unsigned     latency_max;
+    int unsigned latency_checked;
+    int unsigned latency_min;
+    int unsigned latency_max;
 
     // event excess over runs of accepted beats (window of the driver)
-    bit              excess_track;
-    longint          excess_run;
-    longint          excess_max;
-    int unsigned     beat_events;
-    bit              beat_open;
+    bit          excess_track;
+    longint      excess_run;
+    longint      excess_max;
+    int unsigned beat_events;
+    bit          beat_open;
 
     function new();
       on_reset();
@@ -260,14 +258,14 @@ package macl_sig_tb_pkg;
         excess_run = (excess_run > 0 ? excess_run : 0) + longint'(beat_events) - 1;
         if (excess_run > excess_max) excess_max = excess_run;
       end
-      beat_open = 0;
+      beat_open   = 0;
       beat_events = 0;
     endfunction
 
     function void start_excess();
       excess_track = 1;
-      excess_run = 0;
-      excess_max = 0;
+      excess_run   = 0;
+      excess_max   = 0;
     endfunction
 
     function void beat_accepted(logic [BEAT_BYTES-1:0][7:0] data, logic [BEAT_BYTES-1:0] keep,
@@ -282,7 +280,7 @@ package macl_sig_tb_pkg;
       while (macl_sig_model_pending() > 0) begin
         void'(pop_event(e));
         exp_q.push_back('{evt: e, beat_edge: at_edge, first_of_beat: first,
-                          beat_serial: beat_serial});
+                        beat_serial: beat_serial});
         first = 0;
         beat_events++;
       end
@@ -306,9 +304,13 @@ package macl_sig_tb_pkg;
               "event %0d at edge %0d\n  got      %s (%h)\n  expected %s (%h)",
               checked,
               handover_edge,
-              event_str(got),
+              event_str(
+                  got
+              ),
               got,
-              event_str(x.evt),
+              event_str(
+                  x.evt
+              ),
               x.evt
               ));
 
@@ -334,7 +336,9 @@ package macl_sig_tb_pkg;
                   checked,
                   latency,
                   SPEC_LATENCY,
-                  event_str(got)
+                  event_str(
+                      got
+                  )
                   ));
         end
       end else if (present_edge != last_handover + 1) begin
@@ -365,8 +369,14 @@ package macl_sig_tb_pkg;
       $display("[%s] %0d events checked (%0d packets, %0d matches), %0d missing, %0d errors", name,
                checked, packets, match_count, exp_q.size(), errors);
       if (latency_checked > 0)
-        $display("[%s] latency: %0d events found the port free, %0d to %0d cycles (specified %0d)",
-                 name, latency_checked, latency_min, latency_max, SPEC_LATENCY);
+        $display(
+            "[%s] latency: %0d events found the port free, %0d to %0d cycles (specified %0d)",
+            name,
+            latency_checked,
+            latency_min,
+            latency_max,
+            SPEC_LATENCY
+        );
     endfunction
   endclass
 
@@ -379,7 +389,7 @@ package macl_sig_tb_pkg;
     virtual macl_sig_tb_if vif;
     macl_sig_rng           rng;
     macl_sig_scoreboard    sb;
-    macl_sig_packet        q                 [$];
+    macl_sig_packet        q                  [$];
     macl_sig_packet        cur;
     int                    beat;
     int unsigned           wait_cycles;
@@ -484,7 +494,7 @@ package macl_sig_tb_pkg;
             m_last_beat_edge = at_edge;
           end
           if (beat == 0) packets_started++;
-          in_packet = beat != cur.beats() - 1;
+          in_packet  = beat != cur.beats() - 1;
           presenting = 0;
           beat++;
           if (beat == cur.beats()) begin
@@ -501,8 +511,9 @@ package macl_sig_tb_pkg;
           beat = 0;
           wait_cycles = cur.gap[0];
         end
-        if (cur == null || wait_cycles > 0 ||
-            (beat > 0 && inner_idle_percent > 0 && rng.chance(inner_idle_percent))) begin
+        if (cur == null || wait_cycles > 0 || (beat > 0 && inner_idle_percent > 0 && rng.chance(
+                inner_idle_percent
+            ))) begin
           if (wait_cycles > 0) wait_cycles--;
           drive_idle();
         end else begin
@@ -526,9 +537,9 @@ package macl_sig_tb_pkg;
     virtual macl_sig_tb_if vif;
     macl_sig_rng           rng;
     macl_sig_scoreboard    sb;
-    int unsigned           ready_percent = 100;
+    int unsigned           ready_percent  = 100;
     int unsigned           stall_percent;
-    int unsigned           stall_max     = 40;
+    int unsigned           stall_max      = 40;
     bit                    hold_low;
     int                    errors;
     bit                    presented;
@@ -702,7 +713,7 @@ package macl_sig_tb_pkg;
           w_waited = 0;
           forever begin
             @(negedge vif.clk_i);
-            w_hs = vif.s_axi_wready_o === 1'b1;
+            w_hs   = vif.s_axi_wready_o === 1'b1;
             w_edge = longint'(vif.cycle) + 1;
             @(posedge vif.clk_i);
             if (w_hs) break;
@@ -720,7 +731,7 @@ package macl_sig_tb_pkg;
       repeat (b_delay) @(posedge vif.clk_i);
       vif.s_axi_bready_i <= 1'b1;
       waited = 0;
-      resp = 2'b11;
+      resp   = 2'b11;
       forever begin
         @(negedge vif.clk_i);
         hs = vif.s_axi_bvalid_o === 1'b1;
@@ -764,8 +775,8 @@ package macl_sig_tb_pkg;
       repeat (no_delay ? 0 : delay()) @(posedge vif.clk_i);
       vif.s_axi_rready_i <= 1'b1;
       waited = 0;
-      data = 'x;
-      resp = 2'b11;
+      data   = 'x;
+      resp   = 2'b11;
       forever begin
         @(negedge vif.clk_i);
         hs = vif.s_axi_rvalid_o === 1'b1;
@@ -796,32 +807,32 @@ package macl_sig_tb_pkg;
       STATE_UNKNOWN
     } state_e;
 
-    macl_sig_axi_master     axi;
-    macl_sig_scoreboard     sb;
-    macl_sig_pay_driver     drv;
-    state_e                 state;
-    int                     errors;
-    longint                 refused;
+    macl_sig_axi_master         axi;
+    macl_sig_scoreboard         sb;
+    macl_sig_pay_driver         drv;
+    state_e                     state;
+    int                         errors;
+    longint                     refused;
 
     // register shadow
-    bit              [31:0] ctrl;
-    bit              [31:0] irq_enable;
-    bit              [31:0] err_status;
-    bit              [31:0] count           [NUM_CLASSES];
-    bit              [63:0] seed            [NUM_CLASSES];
-    bit              [31:0] stage_bytes     [STAGE_WORDS];
-    bit              [31:0] stage_meta;
-    bit              [31:0] stage_pilot;
-    bit              [31:0] rb_bytes        [STAGE_WORDS];
-    bit              [31:0] rb_meta;
-    bit              [31:0] rb_pilot;
-    bit                     rb_entry_known;
-    bit                     rb_pilot_known;
+    bit                 [ 31:0] ctrl;
+    bit                 [ 31:0] irq_enable;
+    bit                 [ 31:0] err_status;
+    bit                 [ 31:0] count          [NUM_CLASSES];
+    bit                 [ 63:0] seed           [NUM_CLASSES];
+    bit                 [ 31:0] stage_bytes    [STAGE_WORDS];
+    bit                 [ 31:0] stage_meta;
+    bit                 [ 31:0] stage_pilot;
+    bit                 [ 31:0] rb_bytes       [STAGE_WORDS];
+    bit                 [ 31:0] rb_meta;
+    bit                 [ 31:0] rb_pilot;
+    bit                         rb_entry_known;
+    bit                         rb_pilot_known;
 
     // tables as written: pilot word, or entry words 0 to 8
-    bit              [31:0] pilot_table     [NUM_CLASSES][int];
-    bit              [287:0] entry_table    [NUM_CLASSES][int];
-    bit              [ 1:0] poll_resp;
+    bit                 [ 31:0] pilot_table    [NUM_CLASSES][int];
+    bit                 [287:0] entry_table    [NUM_CLASSES][int];
+    bit                 [  1:0] poll_resp;
 
     function new(macl_sig_axi_master axi, macl_sig_scoreboard sb, macl_sig_pay_driver drv);
       this.axi = axi;
@@ -891,11 +902,11 @@ package macl_sig_tb_pkg;
     endfunction
 
     function int check_write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb);
-      int         code;
-      int         cls;
-      int         index;
-      bit  [31:0] merged;
-      int unsigned length;
+      int                 code;
+      int                 cls;
+      int                 index;
+      bit          [31:0] merged;
+      int unsigned        length;
 
       code = decode_write(addr, strb);
       if (code != NO_ERROR) return code;
@@ -935,8 +946,8 @@ package macl_sig_tb_pkg;
           if (data[ERR_FRAMING] && strb[0]) sb.sticky_framing = 0;
           if (data[ERR_OVERSIZE] && strb[0]) sb.sticky_oversize = 0;
         end
-        REG_IRQ_ENABLE: irq_enable = ((irq_enable & ~m) | (data & m)) & 32'h7F;
-        REG_STAGE_META: stage_meta = ((stage_meta & ~m) | (data & m)) & 32'h003F_FFFF;
+        REG_IRQ_ENABLE:  irq_enable = ((irq_enable & ~m) | (data & m)) & 32'h7F;
+        REG_STAGE_META:  stage_meta = ((stage_meta & ~m) | (data & m)) & 32'h003F_FFFF;
         REG_STAGE_PILOT: stage_pilot = ((stage_pilot & ~m) | (data & m)) & 32'h0000_FFFF;
         REG_TBL_CMD: begin
           cls   = int'(data[13:12]);
@@ -1045,12 +1056,12 @@ package macl_sig_tb_pkg;
     // ------------------------------------------------------------------------
     task automatic write(bit [11:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF,
                          input bit no_delay = 0);
-      bit [1:0] resp;
-      int       code;
-      state_e   prior;
+      bit     [1:0] resp;
+      int           code;
+      state_e       prior;
 
       prior = state;
-      code   = check_write(addr, data, strb);
+      code  = check_write(addr, data, strb);
       axi.write(addr, data, strb, resp, no_delay);
       if (prior == STATE_UNKNOWN && guarded(addr)) begin
         error($sformatf("write %h issued while the stopped state is not known", addr));
@@ -1058,14 +1069,20 @@ package macl_sig_tb_pkg;
       end
       if (code == NO_ERROR) begin
         if (resp !== RESP_OKAY)
-          error($sformatf("write %h data %h strb %h: resp %0d, expected OKAY", addr, data, strb,
-                          resp));
+          error($sformatf(
+                "write %h data %h strb %h: resp %0d, expected OKAY", addr, data, strb, resp));
         apply_write(addr, data, strb);
       end else begin
         refused++;
         if (resp !== RESP_SLVERR)
-          error($sformatf("write %h data %h strb %h: resp %0d, expected SLVERR (bit %0d)", addr,
-                          data, strb, resp, code));
+          error($sformatf(
+                "write %h data %h strb %h: resp %0d, expected SLVERR (bit %0d)",
+                addr,
+                data,
+                strb,
+                resp,
+                code
+                ));
         err_status[code] = 1'b1;
       end
     endtask
@@ -1116,8 +1133,11 @@ package macl_sig_tb_pkg;
       for (int unsigned i = 0; i < limit; i++) begin
         axi.read(REG_STATUS, status, poll_resp);
         if (status[0] && (sb.outstanding() > 0 || drv.in_packet))
-          error($sformatf("STATUS.STOPPED with %0d events outstanding, inside a packet %0b",
-                          sb.outstanding(), drv.in_packet));
+          error($sformatf(
+                "STATUS.STOPPED with %0d events outstanding, inside a packet %0b",
+                sb.outstanding(),
+                drv.in_packet
+                ));
         if (status[0]) begin
           state = STATE_STOPPED;
           return;

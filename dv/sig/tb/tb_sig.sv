@@ -86,9 +86,9 @@ module tb_sig;
   int                  port_errors;
 
   // Signature set as loaded, for building traffic
-  byte unsigned        sig_data   [NUM_CLASSES][2048][32];
-  int                  sig_len    [NUM_CLASSES][2048];
-  int                  sig_count  [NUM_CLASSES];
+  byte unsigned        sig_data    [NUM_CLASSES] [2048] [32];
+  int                  sig_len     [NUM_CLASSES] [2048];
+  int                  sig_count   [NUM_CLASSES];
   int unsigned         next_tag;
 
   task automatic fail(string reason);
@@ -119,10 +119,11 @@ module tb_sig;
           tb_if.s_axi_bvalid_o !== 1'b0 || tb_if.s_axi_arready_o !== 1'b0 ||
           tb_if.s_axi_rvalid_o !== 1'b0) begin
         port_errors++;
-        $display("[%0t] RESET ERROR: output not low in reset: ready %b evt %b irq %b aw %b w %b b %b ar %b r %b",
-                 $time, tb_if.pay_ready_o, tb_if.evt_valid_o, tb_if.irq_o, tb_if.s_axi_awready_o,
-                 tb_if.s_axi_wready_o, tb_if.s_axi_bvalid_o, tb_if.s_axi_arready_o,
-                 tb_if.s_axi_rvalid_o);
+        $display(
+            "[%0t] RESET ERROR: output not low in reset: ready %b evt %b irq %b aw %b w %b b %b ar %b r %b",
+            $time, tb_if.pay_ready_o, tb_if.evt_valid_o, tb_if.irq_o, tb_if.s_axi_awready_o,
+            tb_if.s_axi_wready_o, tb_if.s_axi_bvalid_o, tb_if.s_axi_arready_o,
+            tb_if.s_axi_rvalid_o);
       end
     end
   end
@@ -162,8 +163,14 @@ module tb_sig;
       r_held      = tb_if.s_axi_rresp_o;
       r_data_held = tb_if.s_axi_rdata_o;
       if ($isunknown(
-              {tb_if.s_axi_awready_o, tb_if.s_axi_wready_o, tb_if.s_axi_bvalid_o,
-               tb_if.s_axi_arready_o, tb_if.s_axi_rvalid_o, tb_if.irq_o}
+              {
+                tb_if.s_axi_awready_o,
+                tb_if.s_axi_wready_o,
+                tb_if.s_axi_bvalid_o,
+                tb_if.s_axi_arready_o,
+                tb_if.s_axi_rvalid_o,
+                tb_if.irq_o
+              }
           )) begin
         port_errors++;
         $display("[%0t] AXI ERROR: unknown handshake or interrupt output", $time);
@@ -237,8 +244,8 @@ module tb_sig;
         return;
       end
     end
-    fail($sformatf("drain: %0d events missing, %0d packets waiting", sb.outstanding(),
-                   drv.q.size()));
+    fail($sformatf("drain: %0d events missing, %0d packets waiting", sb.outstanding(), drv.q.size()
+         ));
   endtask
 
   task automatic check_counters();
@@ -271,8 +278,10 @@ module tb_sig;
 
     foreach (words[i]) words[i] = (i < bytes.size()) ? int'(bytes[i]) : 0;
     cls = macl_sig_set_add(words, bytes.size(), id);
-    if (cls < 0) $display("[%s] signature of length %0d refused by the set (%0d)", test_name,
-                          bytes.size(), cls);
+    if (cls < 0)
+      $display(
+          "[%s] signature of length %0d refused by the set (%0d)", test_name, bytes.size(), cls
+      );
   endfunction
 
   // Fills every class to capacity with one kind
@@ -331,11 +340,11 @@ module tb_sig;
   // entry bytes past each signature's length carry random values, which the
   // compare must ignore.
   task automatic load_tables(bit junk = 0, bit enable = 1);
-    bit   [31:0] words [9];
-    longint      s;
-    int          n;
-    int unsigned length;
-    longint      start;
+    bit          [31:0] words  [9];
+    longint             s;
+    int                 n;
+    int unsigned        length;
+    longint             start;
 
     start = longint'(tb_if.cycle);
     check(regs.state == regs.STATE_STOPPED, "load_tables: matcher not stopped");
@@ -343,7 +352,8 @@ module tb_sig;
       s = macl_sig_table_seed(c);
       regs.write(seed_addr(c, 0), s[31:0]);
       regs.write(seed_addr(c, 1), s[63:32]);
-      for (int b = 0; b < CAPACITY[c] / 4; b++) regs.write_pilot(c, b, 16'(macl_sig_table_pilot(c, b)));
+      for (int b = 0; b < CAPACITY[c] / 4; b++)
+      regs.write_pilot(c, b, 16'(macl_sig_table_pilot(c, b)));
       n = macl_sig_table_count(c);
       for (int i = 0; i < n; i++) begin
         for (int k = 0; k < 9; k++) words[k] = macl_sig_table_entry_word(c, i, k);
@@ -471,30 +481,1056 @@ module tb_sig;
 
     for (int i = 0; i < packets; i++) begin
       length = rng.range(min_len, max_len);
-      send(random_packet(length, length, rng.below(length / 12 + 2), rng.below(length / 24 + 2),
-                         alphabet));
+      send(random_packet(
+           length, length, rng.below(length / 12 + 2), rng.below(length / 24 + 2), alphabet));
     end
   endtask
 
   // ==========================================================================
   // Tests
   // ==========================================================================
-  `include "tb_sig_tests.svh"
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+  function automatic int find_length(int cls, int length);
+    int start;
+
+    start = rng.below(sig_count[cls] > 0 ? sig_count[cls] : 1);
+    for (int k = 0; k < sig_count[cls]; k++) begin
+      if (sig_len[cls][(start+k)%sig_count[cls]] == length) return (start + k) % sig_count[cls];
+    end
+    return -1;
+  endfunction
+
+  function automatic bit contiguous(logic [BEAT_BYTES-1:0] keep);
+    return ((keep + 1) & keep) == 0;
+  endfunction
+
+  task automatic load_random_full(bit junk = 0);
+    generate_full(KIND_RANDOM, 64'(seed) * 1000);
+    build_tables();
+    load_tables(junk);
+  endtask
+
+  // Runs the packets already queued with the port open and counts stalls
+  task automatic measured_run(string what, bit expect_no_stall, bit restart = 1);
+    real rate;
+
+    if (restart) begin
+      drv.start_measure();
+      mon.start_measure();
+      sb.start_excess();
+    end
+    drain();
+    sb.close_beat();
+    drv.measure = 0;
+    mon.measure = 0;
+    sb.excess_track = 0;
+    rate = real'(drv.m_beats) / real'(drv.m_last_beat_edge - drv.m_first_beat_edge + 1);
+    $display(
+        "[%s] %s: %0d beats accepted over %0d cycles (%.3f beats per cycle), %0d intake stall cycles, largest event excess over a run of beats %0d (slack %0d)",
+        test_name, what, drv.m_beats, drv.m_last_beat_edge - drv.m_first_beat_edge + 1, rate,
+        drv.m_stalls, sb.excess_max, SPEC_SLACK);
+    $display("[%s] %s: %0d events in %0d cycles, event port valid %0d cycles", test_name, what,
+             mon.m_events, mon.m_cycles, mon.m_valid);
+    if (expect_no_stall) begin
+      check(sb.excess_max <= SPEC_SLACK, $sformatf(
+            "%s: traffic exceeds the throughput bound (excess %0d)", what, sb.excess_max));
+      if (drv.m_stalls > 0)
+        fail($sformatf(
+             "%s: %0d intake stall cycles within the throughput bound, first after %0d beats",
+             what,
+             drv.m_stalls,
+             drv.m_first_stall
+             ));
+    end
+  endtask
+
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(posedge clk_i);
+  endtask
+
+  // irq_o against ERR_STATUS and IRQ_ENABLE at a quiet point
+  task automatic check_irq(string where);
+    bit expected;
+
+    wait_cycles(3);
+    expected = |(regs.err_expected() & regs.irq_enable);
+    if (tb_if.irq_o !== expected) begin
+      port_errors++;
+      $display("[%0t] IRQ ERROR: %s: irq_o %b, expected %b (ERR_STATUS %h, IRQ_ENABLE %h)", $time,
+               where, tb_if.irq_o, expected, regs.err_expected(), regs.irq_enable);
+    end
+  endtask
+
+  // irq_o changed to level between the edges first and last
+  task automatic check_irq_edge(bit level, longint first, longint last, string what);
+    longint at_edge;
+
+    wait_cycles(4);
+    at_edge = level ? irq_rise_edge : irq_fall_edge;
+    $display("[%s] %s: irq_o %s at edge %0d, window %0d to %0d", test_name, what,
+             level ? "rose" : "fell", at_edge, first, last);
+    if (at_edge < first || at_edge > last || tb_if.irq_o !== level) begin
+      port_errors++;
+      $display("[%0t] IRQ ERROR: %s: irq_o %b, last change at edge %0d, expected in %0d to %0d",
+               $time, what, tb_if.irq_o, at_edge, first, last);
+    end
+  endtask
+
+  // Every guarded access once for every class, each refused while enabled.
+  // Staging registers are changed first, so a refused write that went
+  // through would show in readback and in the match_count.
+  task automatic guarded_accesses();
+    bit [31:0] data;
+
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      regs.write(REG_STAGE_PILOT, rng.next32() & 32'hFFFF);
+      for (int k = 0; k < STAGE_WORDS; k++) regs.write(REG_STAGE_BYTES0 + 12'(4 * k), rng.next32());
+      regs.write(REG_STAGE_META, {10'h0, 6'(MIN_LEN[c]), 16'(rng.next32())});
+      regs.write(REG_TBL_CMD, tbl_cmd(c, 0, rng.below(CAPACITY[c] / 4), 0));
+      regs.write(REG_TBL_CMD, tbl_cmd(c, 1, rng.below(macl_sig_table_count(c) + 1), 0));
+      regs.write(REG_TBL_CMD, tbl_cmd(c, 0, rng.below(CAPACITY[c] / 4), 1));
+      regs.write(REG_TBL_CMD, tbl_cmd(c, 1, rng.below(CAPACITY[c]), 1));
+      regs.write(REG_TBL_CMD, tbl_cmd(3, 1, 0, 0));
+      regs.read(count_addr(c), data);
+      regs.write(count_addr(c), rng.below(CAPACITY[c]));
+      regs.write(count_addr(c), 32'h0, 4'h1);
+      regs.read(seed_addr(c, 0), data);
+      regs.read(seed_addr(c, 1), data);
+      regs.write(seed_addr(c, 0), rng.next32());
+      regs.write(seed_addr(c, 1), rng.next32(), 4'h4);
+      // readback and decode checks come ahead of the stopped check
+      regs.read(REG_RB_PILOT, data);
+      regs.read(REG_RB_META, data);
+      regs.read(REG_TBL_CMD, data);
+      regs.write(REG_TBL_CMD, tbl_cmd(c, 0, 0, 1), 4'h7);
+    end
+  endtask
+
+  task automatic check_busy_refusals(longint prior);
+    check(regs.refused > prior, "no access was refused");
+    regs.check_reg(REG_ERR_STATUS);
+    check(regs.err_status[ERR_BUSY], "BUSY bit not expected after refusals");
+    regs.write(REG_ERR_STATUS, 32'h7C);
+    regs.check_reg(REG_ERR_STATUS);
+  endtask
+
+  // Counts and seeds as loaded, and the tables where refused writes aimed
+  task automatic check_unchanged();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      regs.check_reg(count_addr(c));
+      regs.check_reg(seed_addr(c, 0));
+      regs.check_reg(seed_addr(c, 1));
+    end
+    readback_sample(6);
+  endtask
+
+  // Packet of 'a' bytes, which match_count at every offset for the run set
+  function automatic macl_sig_packet run_packet(int length);
+    byte unsigned bytes[$];
+
+    for (int i = 0; i < length; i++) bytes.push_back(8'h61);
+    return make_packet(bytes, rng.chance(30));
+  endfunction
+
+  task automatic add_run_set();
+    byte unsigned s[$];
+
+    macl_sig_set_clear();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      s.delete();
+      for (int i = 0; i < MIN_LEN[c]; i++) s.push_back(8'h61);
+      add_signature(s, 16'hA000 + c);
+    end
+    fill_classes(KIND_RANDOM, 64'(seed) * 1000 + 7);
+    build_tables();
+    load_tables();
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  // Random sets at capacity, random traffic, light backpressure
+  task automatic test_random_full();
+    load_random_full(1);
+    mon.ready_percent = 85;
+    drv.inner_idle_percent = 10;
+    drv.outer_gap_max = 3;
+    random_traffic(300, 1, 400);
+    drain();
+    stop_matcher();
+    readback_sample(16);
+  endtask
+
+  // Structured sets at capacity in every class (design review, finding 1)
+  task automatic test_structured(int kind);
+    int alphabet;
+    int length;
+
+    generate_full(kind, 64'(seed) * 1000);
+    build_tables();
+    load_tables();
+    alphabet = (kind == KIND_ASCII) ? 1 : (kind == KIND_PREFIX) ? 3 : 0;
+    mon.ready_percent = 90;
+    drv.inner_idle_percent = 5;
+    for (int i = 0; i < 250; i++) begin
+      length = rng.range(4, 300);
+      send(random_packet(
+           length,
+           length,
+           rng.below(
+               length / 10 + 3
+           ),
+           rng.below(
+               length / 10 + 3
+           ),
+           (kind == KIND_ASCII && rng.chance(
+               50)) ? 1 : (i % 2 ? alphabet : 0)
+           ));
+    end
+    drain();
+    stop_matcher();
+    readback_sample(8);
+  endtask
+
+  // Signatures of every length ending in every byte lane, spanning beats
+  task automatic test_lanes();
+    byte unsigned bytes [$];
+    int           index;
+    int           e;
+
+    load_random_full();
+    mon.ready_percent = 90;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int length = MIN_LEN[c]; length <= MAX_LEN[c]; length++) begin
+        index = find_length(c, length);
+        if (index < 0) continue;
+        for (int lane = 0; lane < BEAT_BYTES; lane++) begin
+          e = BEAT_BYTES * rng.range((length - 1) / BEAT_BYTES + 1, (length - 1) / BEAT_BYTES + 5) +
+              lane;
+          fill_random(bytes, e + 1 + rng.below(20), 0);
+          embed(bytes, c, index, e);
+          send(make_packet(bytes, rng.chance(30)));
+        end
+      end
+    end
+    drain();
+    check(sb.match_count >= 200, $sformatf("only %0d match_count", sb.match_count));
+  endtask
+
+  // Matches at the first possible offset and at the last byte
+  task automatic test_edges();
+    byte unsigned bytes  [$];
+    int           index;
+    int           length;
+
+    load_random_full();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (length = MIN_LEN[c]; length <= MAX_LEN[c]; length++) begin
+        index = find_length(c, length);
+        if (index < 0) continue;
+        // whole packet, then at the start, then at the end
+        fill_random(bytes, length, 0);
+        embed(bytes, c, index, length - 1);
+        send(make_packet(bytes, rng.chance(50)));
+        fill_random(bytes, length + rng.range(1, 40), 0);
+        embed(bytes, c, index, length - 1);
+        send(make_packet(bytes, rng.chance(50)));
+        fill_random(bytes, length + rng.range(1, 40), 0);
+        embed(bytes, c, index, bytes.size() - 1);
+        send(make_packet(bytes, rng.chance(50)));
+        // one byte short at the start
+        fill_random(bytes, length - 1, 0);
+        for (int p = 1; p < length; p++) bytes[p-1] = sig_data[c][index][p];
+        send(make_packet(bytes));
+      end
+    end
+    drain();
+    check(sb.match_count >= 3 * 29, $sformatf("only %0d match_count", sb.match_count));
+  endtask
+
+  // Class-0 and class-1 signatures that are suffixes of class-2 ones
+  task automatic test_suffix();
+    byte unsigned long_sig [ $];
+    byte unsigned tail     [ $];
+    byte unsigned bytes    [ $];
+    byte unsigned keep_long[16] [$];
+    int           length;
+
+    macl_sig_set_clear();
+    for (int k = 0; k < 16; k++) begin
+      fill_random(long_sig, rng.range(16, 32), 0);
+      add_signature(long_sig, 16'hC200 + k);
+      keep_long[k] = long_sig;
+      tail = long_sig[long_sig.size()-rng.range(4, 7):$];
+      add_signature(tail, 16'hC000 + k);
+      if (k % 2 == 0) begin
+        tail = long_sig[long_sig.size()-rng.range(8, 15):$];
+        add_signature(tail, 16'hC100 + k);
+      end
+    end
+    fill_classes(KIND_RANDOM, 64'(seed) * 1000);
+    build_tables();
+    load_tables();
+    mon.ready_percent = 80;
+    for (int i = 0; i < 200; i++) begin
+      length = rng.range(32, 200);
+      fill_random(bytes, length, 0);
+      long_sig = keep_long[rng.below(16)];
+      for (int p = 0; p < long_sig.size(); p++) bytes[length-long_sig.size()+p] = long_sig[p];
+      if (rng.chance(50)) begin
+        length = rng.range(long_sig.size() - 1, bytes.size() - 1);
+        for (int p = 0; p < long_sig.size(); p++) bytes[length-long_sig.size()+1+p] = long_sig[p];
+      end
+      send(make_packet(bytes, rng.chance(25)));
+    end
+    drain();
+    check(sb.match_count >= 400, $sformatf("only %0d match_count", sb.match_count));
+  endtask
+
+  // Near misses: one byte changed inside or outside the key
+  task automatic test_near_miss();
+    byte unsigned bytes  [$];
+    int           c;
+    int           index;
+    int           length;
+    int           e;
+    int           flip;
+    int           key;
+
+    load_random_full();
+    mon.ready_percent = 90;
+    for (int i = 0; i < 400; i++) begin
+      c = rng.below(NUM_CLASSES);
+      index = rng.below(sig_count[c]);
+      length = sig_len[c][index];
+      key = (c == 0) ? 4 : (c == 1) ? 8 : 16;
+      flip = (length > key && rng.chance(60)) ? rng.range(key, length - 1) : rng.below(length);
+      fill_random(bytes, length + rng.below(60), 0);
+      e = rng.range(length - 1, bytes.size() - 1);
+      embed(bytes, c, index, e, flip);
+      if (rng.chance(30)) begin
+        // the exact signature elsewhere in the packet
+        fill_random(bytes, bytes.size() + length, 0);
+        embed(bytes, c, index, e, flip);
+        embed(bytes, c, index, bytes.size() - 1);
+      end
+      send(make_packet(bytes, rng.chance(25)));
+    end
+    drain();
+  endtask
+
+  // A signature in every class matching at every offset, with backpressure
+  task automatic test_every_offset();
+    add_run_set();
+    mon.ready_percent = 70;
+    drv.inner_idle_percent = 10;
+    for (int i = 0; i < 40; i++) send(run_packet(rng.range(1, 200)));
+    send(run_packet(1000));
+    drain();
+    mon.ready_percent = 100;
+    for (int i = 0; i < 20; i++) send(run_packet(rng.range(1, 200)));
+    random_traffic(20, 1, 100, 2);
+    drain();
+  endtask
+
+  // Back-to-back packets where a signature would span the boundary
+  task automatic test_boundary();
+    byte unsigned head   [$];
+    byte unsigned tail   [$];
+    int           c;
+    int           index;
+    int           length;
+    int           split;
+
+    load_random_full();
+    drv.outer_gap_max = 0;
+    for (int i = 0; i < 200; i++) begin
+      c = rng.below(NUM_CLASSES);
+      index = rng.below(sig_count[c]);
+      length = sig_len[c][index];
+      split = rng.range(1, length - 1);
+      fill_random(head, rng.below(24), 0);
+      for (int p = 0; p < split; p++) head.push_back(sig_data[c][index][p]);
+      tail.delete();
+      for (int p = split; p < length; p++) tail.push_back(sig_data[c][index][p]);
+      for (int p = rng.below(24); p > 0; p--) tail.push_back(8'(rng.next32()));
+      send(make_packet(head, rng.chance(30)));
+      send(make_packet(tail, rng.chance(30)));
+      if (i % 4 == 0) send(make_packet({head, tail}));
+    end
+    drain();
+    check(sb.match_count >= 50, $sformatf("only %0d match_count", sb.match_count));
+  endtask
+
+  // Empty, one-byte and short packets
+  task automatic test_short_packets();
+    byte unsigned bytes [$];
+    int           c;
+    int           index;
+
+    load_random_full();
+    mon.ready_percent = 80;
+    for (int i = 0; i < 1500; i++) begin
+      case (rng.below(
+          6
+      ))
+        0: bytes.delete();
+        1: fill_random(bytes, 1, 0);
+        2: fill_random(bytes, rng.range(2, 8), 0);
+        3: fill_random(bytes, BEAT_BYTES * rng.range(1, 2), 0);
+        default: begin
+          c = rng.below(NUM_CLASSES);
+          index = rng.below(sig_count[c]);
+          fill_random(bytes, sig_len[c][index] + rng.below(3), 0);
+          embed(bytes, c, index, bytes.size() - 1);
+        end
+      endcase
+      send(make_packet(bytes, rng.chance(40)));
+    end
+    drain();
+    check(sb.packets == 1500, "packet count");
+  endtask
+
+  // Framing errors in non-last and last beats
+  task automatic test_framing();
+    macl_sig_packet                  p;
+    int                              b;
+    logic           [BEAT_BYTES-1:0] keep;
+
+    load_random_full();
+    regs.write(REG_IRQ_ENABLE, 32'h1);
+    mon.ready_percent = 85;
+    for (int i = 0; i < 250; i++) begin
+      p = random_packet(1, 200, rng.range(2, 12), 0);
+      if (rng.chance(70)) begin
+        b = rng.below(p.beats());
+        if (b < p.beats() - 1) begin
+          do keep = BEAT_BYTES'(rng.next32()); while (keep == '1);
+        end else begin
+          do keep = BEAT_BYTES'(rng.next32()); while (contiguous(keep));
+        end
+        p.keep[b] = keep;
+        for (int k = 0; k < BEAT_BYTES; k++) if (!keep[k]) p.data[b][k] = 8'(rng.next32());
+      end
+      send(p);
+    end
+    drain();
+    check(sb.framing > 100, $sformatf("only %0d framing errors", sb.framing));
+    check_counters();
+    check_irq("after framing errors");
+    regs.write(REG_ERR_STATUS, 32'h1);
+    check_irq("after FRAMING cleared");
+  endtask
+
+  // Packets longer than 65,535 bytes
+  task automatic test_oversize();
+    byte unsigned bytes  [$];
+    int           lengths[5] = '{65535, 65536, 65537, 65543, 70001};
+    int           c;
+    int           index;
+
+    load_random_full();
+    foreach (lengths[i]) begin
+      fill_random(bytes, lengths[i], 0);
+      embed_random(bytes, 40, 0);
+      for (int e = 65531; e <= 65536 && e < lengths[i]; e++) begin
+        c = rng.below(NUM_CLASSES);
+        index = rng.below(sig_count[c]);
+        embed(bytes, c, index, e);
+      end
+      embed(bytes, 0, rng.below(sig_count[0]), 65534);
+      send(make_packet(bytes, rng.chance(50)));
+      send(random_packet(1, 100, 3, 1));
+    end
+    drain();
+    check(sb.oversize == 4, $sformatf("%0d oversize packets, expected 4", sb.oversize));
+    check_counters();
+  endtask
+
+  // Idle cycles inside packets
+  task automatic test_idle_gaps();
+    macl_sig_packet p;
+
+    load_random_full();
+    drv.inner_idle_percent = 40;
+    drv.outer_gap_max = 6;
+    mon.ready_percent = 90;
+    for (int i = 0; i < 200; i++) begin
+      p = random_packet(1, 300, rng.range(1, 20), rng.below(5));
+      for (int b = 1; b < p.beats(); b++) p.gap[b] = rng.chance(30) ? rng.range(1, 12) : 0;
+      send(p);
+    end
+    drain();
+  endtask
+
+  // Random event backpressure with dense match_count
+  task automatic test_backpressure();
+    load_random_full();
+    mon.ready_percent = 50;
+    mon.stall_percent = 3;
+    mon.stall_max = 80;
+    for (int i = 0; i < 250; i++) begin
+      send(random_packet(1, 300, rng.range(5, 40), rng.below(5)));
+    end
+    drain();
+  endtask
+
+  // Disable in mid-packet, reload another set, enable
+  task automatic test_disable_reload();
+    macl_sig_packet p;
+    bit             was_inside;
+
+    load_random_full();
+    mon.ready_percent = 90;
+    for (int round = 0; round < 2; round++) begin
+      send(random_packet(3000, 4000, 60, 10));
+      random_traffic(20, 1, 300);
+      while (!(drv.in_packet && drv.beat > 40)) @(posedge clk_i);
+      @(posedge clk_i);
+      regs.write(REG_CTRL, 32'h0);
+      was_inside = drv.in_packet;
+      drv.check_closed = 1;
+      check(was_inside, "ENABLE cleared outside the long packet");
+      // the rest of the packet is accepted
+      while (drv.in_packet) @(posedge clk_i);
+      regs.stop();
+      check(drv.q.size() > 0, "no packet left waiting");
+      $display("[%s] stopped after the packet, %0d packets waiting", test_name, drv.q.size());
+      wait_cycles(100);
+      if (round == 0) generate_full(KIND_RANDOM, 64'(seed) * 1000 + 500);
+      else generate_full(KIND_ASCII, 64'(seed) * 1000 + 900);
+      build_tables();
+      load_tables();
+      drain();
+    end
+  endtask
+
+  // Table, count and seed accesses while enabled, with traffic (finding 3)
+  task automatic test_busy_traffic();
+    longint prior;
+
+    load_random_full();
+    mon.ready_percent = 100;
+    for (int i = 0; i < 150; i++) send(random_packet(64, 512, 3, 2));
+    prior = regs.refused;
+    drv.start_measure();
+    mon.start_measure();
+    sb.start_excess();
+    wait_cycles(50);
+    guarded_accesses();
+    check(!drv.idle(), "traffic ended prior the accesses did");
+    measured_run("traffic during refused accesses", 1, 0);
+    check_busy_refusals(prior);
+    stop_matcher();
+    check_unchanged();
+    enable_matcher();
+    random_traffic(50, 1, 300);
+    drain();
+  endtask
+
+  // The same accesses while enabled with no traffic (finding 3)
+  task automatic test_busy_idle();
+    longint prior;
+
+    load_random_full();
+    random_traffic(20, 1, 200);
+    drain();
+    prior = regs.refused;
+    guarded_accesses();
+    check_busy_refusals(prior);
+    // tables, counts and seeds unchanged for the lookups
+    random_traffic(100, 1, 300);
+    drain();
+    stop_matcher();
+    check_unchanged();
+  endtask
+
+  // Readback of every pilot and every entry of every class
+  task automatic test_readback();
+    generate_full(KIND_RANDOM, 64'(seed) * 1000);
+    build_tables();
+    load_tables(1, 0);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int b = 0; b < CAPACITY[c] / 4; b++) regs.read_pilot(c, b);
+      for (int i = 0; i < macl_sig_table_count(c); i++) regs.read_entry(c, i);
+    end
+    $display("[%s] every table read back, %0d register accesses", test_name, axi.accesses);
+    enable_matcher();
+    random_traffic(100, 1, 300);
+    drain();
+  endtask
+
+  // Refused accesses in the stopped state, their order and the strobes
+  task automatic test_register_errors();
+    bit [11:0] unmapped[] = '{
+        12'h014,
+        12'h018,
+        12'h01C,
+        12'h02C,
+        12'h03C,
+        12'h04C,
+        12'h068,
+        12'h07C,
+        12'h084,
+        12'h09C,
+        12'h0C8,
+        12'h0DC,
+        12'h108,
+        12'h200,
+        12'h800,
+        12'hFFC
+    };
+    bit [11:0] read_only[] = '{
+        REG_ID,
+        REG_STATUS,
+        REG_PACKETS,
+        REG_MATCHES,
+        REG_FRAMING,
+        REG_CAPACITY0,
+        REG_CAPACITY0 + 4,
+        REG_CAPACITY0 + 8,
+        REG_RB_BYTES0,
+        REG_RB_BYTES0 + 28,
+        REG_RB_META,
+        REG_RB_PILOT
+    };
+    bit [31:0] data;
+    int bad_length[3][4] = '{'{3, 8, 0, 63}, '{7, 16, 4, 33}, '{15, 33, 0, 48}};
+
+    load_random_full(0);
+    stop_matcher();
+    regs.write(REG_IRQ_ENABLE, 32'h7F);
+    foreach (unmapped[i]) begin
+      regs.read(unmapped[i], data);
+      regs.write(unmapped[i], rng.next32());
+    end
+    foreach (read_only[i]) regs.write(read_only[i], rng.next32());
+    regs.read(REG_TBL_CMD, data);
+    regs.write(REG_TBL_CMD, tbl_cmd(0, 0, 0, 1), 4'h7);
+    regs.write(REG_TBL_CMD, tbl_cmd(0, 0, 0, 1), 4'hE);
+    regs.write(REG_TBL_CMD, tbl_cmd(0, 0, 0, 1), 4'h0);
+    regs.check_reg(REG_ERR_STATUS);
+    check_irq("after decode errors");
+
+    // class and index range
+    regs.write(REG_TBL_CMD, tbl_cmd(3, 0, 0, 1));
+    regs.write(REG_TBL_CMD, tbl_cmd(3, 1, 0, 0));
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      regs.write(REG_TBL_CMD, tbl_cmd(c, 0, CAPACITY[c] / 4, 1));
+      regs.write(REG_TBL_CMD, tbl_cmd(c, 0, CAPACITY[c] / 4, 0));
+      regs.write(REG_TBL_CMD, tbl_cmd(c, 0, 2047, 0));
+      if (CAPACITY[c] < 2048) begin
+        regs.write(REG_TBL_CMD, tbl_cmd(c, 1, CAPACITY[c], 1));
+        regs.write(REG_TBL_CMD, tbl_cmd(c, 1, 2047, 0));
+      end
+      regs.read_pilot(c, CAPACITY[c] / 4 - 1);
+      regs.read_entry(c, macl_sig_table_count(c) - 1);
+    end
+
+    // entry lengths: refused for writes only, and after the index check
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      foreach (bad_length[c][j]) begin
+        regs.write(REG_STAGE_META, {10'h0, 6'(bad_length[c][j]), 16'(rng.next32())});
+        regs.write(REG_TBL_CMD, tbl_cmd(c, 1, rng.below(macl_sig_table_count(c)), 0));
+        regs.write(REG_TBL_CMD, tbl_cmd(c, 1, rng.below(macl_sig_table_count(c)), 1));
+        regs.write(REG_TBL_CMD, tbl_cmd(c, 0, rng.below(CAPACITY[c] / 4), 1));
+        regs.write(REG_TBL_CMD, tbl_cmd(3, 1, 0, 0));
+      end
+      regs.read_entry(c, rng.below(macl_sig_table_count(c)));
+    end
+    regs.check_reg(REG_ERR_STATUS);
+
+    // count range, also after the strobes
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      regs.write(count_addr(c), CAPACITY[c] + 1);
+      regs.write(count_addr(c), 32'hFFF);
+      regs.write(count_addr(c), CAPACITY[c]);
+      regs.write(count_addr(c), 32'h0000_0F00, 4'h2);
+      regs.write(count_addr(c), 32'h0000_0003, 4'h1);
+      regs.check_reg(count_addr(c));
+      regs.write(count_addr(c), 32'h0000_0000, 4'h2);
+      regs.check_reg(count_addr(c));
+      regs.write(count_addr(c), macl_sig_table_count(c));
+    end
+    regs.check_reg(REG_ERR_STATUS);
+
+    // strobes on seeds, staging and the error bits
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      regs.write(seed_addr(c, 0), rng.next32(), 4'(rng.next32()));
+      regs.write(seed_addr(c, 1), rng.next32(), 4'(rng.next32()));
+      regs.check_reg(seed_addr(c, 0));
+      regs.check_reg(seed_addr(c, 1));
+    end
+    for (int k = 0; k < STAGE_WORDS; k++) begin
+      regs.write(REG_STAGE_BYTES0 + 12'(4 * k), rng.next32(), 4'(rng.next32()));
+      regs.check_reg(REG_STAGE_BYTES0 + 12'(4 * k));
+    end
+    regs.write(REG_STAGE_META, rng.next32(), 4'(rng.next32()));
+    regs.check_reg(REG_STAGE_META);
+    regs.write(REG_STAGE_PILOT, rng.next32(), 4'(rng.next32()));
+    regs.check_reg(REG_STAGE_PILOT);
+    regs.write(REG_IRQ_ENABLE, 32'hFFFF_FF00, 4'hE);
+    regs.check_reg(REG_IRQ_ENABLE);
+    regs.write(REG_ERR_STATUS, 32'hFF, 4'h2);
+    regs.check_reg(REG_ERR_STATUS);
+    check_irq("error bits kept under other strobes");
+    regs.write(REG_ERR_STATUS, 32'h28);
+    regs.check_reg(REG_ERR_STATUS);
+    regs.write(REG_ERR_STATUS, 32'hFFFF_FFFF);
+    regs.check_reg(REG_ERR_STATUS);
+    check_irq("error bits cleared");
+    for (int c = 0; c < NUM_CLASSES; c++) regs.check_reg(REG_CAPACITY0 + 12'(4 * c));
+    regs.check_reg(REG_ID);
+
+    // the set still match_count after the refusals
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      s_reload_seed(c);
+    end
+    enable_matcher();
+    random_traffic(100, 1, 300);
+    drain();
+  endtask
+
+  task automatic s_reload_seed(int c);
+    longint s;
+
+    s = macl_sig_table_seed(c);
+    regs.write(seed_addr(c, 0), s[31:0]);
+    regs.write(seed_addr(c, 1), s[63:32]);
+    regs.write(count_addr(c), macl_sig_table_count(c));
+  endtask
+
+  // Reset values of every register
+  task automatic check_reset_values();
+    foreach (regs.count[c]) begin
+      regs.check_reg(count_addr(c));
+      regs.check_reg(seed_addr(c, 0));
+      regs.check_reg(seed_addr(c, 1));
+      regs.check_reg(REG_CAPACITY0 + 12'(4 * c));
+    end
+    regs.check_reg(REG_ID);
+    regs.check_reg(REG_CTRL);
+    regs.check_reg(REG_STATUS);
+    regs.check_reg(REG_ERR_STATUS);
+    regs.check_reg(REG_IRQ_ENABLE);
+    regs.check_reg(REG_PACKETS);
+    regs.check_reg(REG_MATCHES);
+    regs.check_reg(REG_FRAMING);
+    for (int k = 0; k < STAGE_WORDS; k++) regs.check_reg(REG_STAGE_BYTES0 + 12'(4 * k));
+    regs.check_reg(REG_STAGE_META);
+    regs.check_reg(REG_STAGE_PILOT);
+    check(tb_if.irq_o === 1'b0 && tb_if.evt_valid_o === 1'b0 && tb_if.pay_ready_o === 1'b0,
+          "outputs after reset");
+  endtask
+
+  // Tables keep their contents over a reset: seeds and counts only
+  task automatic reload_after_reset();
+    readback_sample(4);
+    for (int c = 0; c < NUM_CLASSES; c++) s_reload_seed(c);
+    enable_matcher();
+  endtask
+
+  // Reset in mid-traffic, twice
+  task automatic test_reset_traffic();
+    load_random_full();
+    for (int round = 0; round < 3; round++) begin
+      mon.ready_percent = (round == 1) ? 30 : 90;
+      random_traffic(200, 1, 300);
+      wait_cycles(rng.range(1500, 5000));
+      check(!drv.idle() || drv.presenting, "traffic ended prior the reset");
+      $display("[%s] reset with %0d events outstanding and %0d packets waiting", test_name,
+               sb.outstanding(), drv.q.size());
+      @(posedge clk_i);
+      apply_reset(rng.range(1, 6), rng.range(1, 4));
+      drv.check_closed = 1;
+      check_reset_values();
+      reload_after_reset();
+    end
+    random_traffic(100, 1, 300);
+    drain();
+  endtask
+
+  // An AXI access and a payload beat in the first cycle after reset ends
+  task automatic test_reset_first_cycle();
+    longint        leave;
+    longint        accepted;
+    bit     [31:0] data;
+    bit     [31:0] value;
+
+    load_random_full();
+    random_traffic(50, 1, 200);
+    wait_cycles(800);
+    for (int round = 0; round < 3; round++) begin
+      @(posedge clk_i);
+      fork
+        apply_reset(3);
+        begin
+          // a packet offered while the block is in reset
+          wait_cycles(1);
+          send(random_packet(20, 80, 3, 0));
+        end
+      join
+      leave = leave_edge;
+      accepted = drv.beats_accepted;
+      value = rng.next32() & 32'h7F;
+      case (round)
+        0: begin
+          regs.write(REG_IRQ_ENABLE, value, 4'hF, 1);
+          if (axi.aw_edge != leave + 1 || axi.w_edge != leave + 1) begin
+            port_errors++;
+            $display("[%0t] RESET ERROR: write accepted at edges %0d/%0d, first cycle ends at %0d",
+                     $time, axi.aw_edge, axi.w_edge, leave + 1);
+          end
+          regs.check_reg(REG_IRQ_ENABLE);
+        end
+        1: begin
+          regs.read(REG_ID, data, 1);
+          if (axi.ar_edge != leave + 1) begin
+            port_errors++;
+            $display("[%0t] RESET ERROR: read accepted at edge %0d, first cycle ends at %0d",
+                     $time, axi.ar_edge, leave + 1);
+          end
+        end
+        default: begin
+          // both in the first cycle: the write is served first
+          fork
+            regs.write(REG_IRQ_ENABLE, value, 4'hF, 1);
+            begin
+              axi.read(REG_IRQ_ENABLE, data, regs.poll_resp, 1);
+              if (data !== value || regs.poll_resp !== RESP_OKAY) begin
+                port_errors++;
+                $display("[%0t] AXI ERROR: read racing a write returned %h, expected %h", $time,
+                         data, value);
+              end
+            end
+          join
+        end
+      endcase
+      drv.check_closed = 1;
+      wait_cycles(20);
+      check(drv.beats_accepted == accepted && !drv.in_packet,
+            "payload beat taken after reset while stopped");
+      regs.check_reg(REG_STATUS);
+      reload_after_reset();
+      drain();
+    end
+  endtask
+
+  // Random initial state: registers, then counts of 0 over unwritten tables
+  task automatic test_random_init();
+    check_reset_values();
+    enable_matcher();
+    random_traffic(150, 1, 300);
+    drain();
+    check(sb.match_count == 0, "match_count with every count 0");
+    stop_matcher();
+    load_random_full();
+    random_traffic(100, 1, 300);
+    drain();
+  endtask
+
+  // Interrupt and counters against the model's events
+  task automatic test_irq_counters();
+    macl_sig_packet        p;
+    byte unsigned          bytes[$];
+    bit             [31:0] data;
+
+    load_random_full();
+    regs.write(REG_IRQ_ENABLE, 32'h7F);
+    check_irq("enabled, no error");
+    random_traffic(40, 1, 200);
+    drain();
+    check_counters();
+    check_irq("clean traffic");
+
+    // framing, through the end event
+    p = random_packet(16, 64, 3, 0);
+    p.keep[0] = 8'h7F;
+    send(p);
+    drain();
+    check_irq_edge(1, sb.last_handover, sb.last_handover + 2, "FRAMING end event");
+    check_counters();
+    regs.write(REG_ERR_STATUS, 32'h1);
+    check_irq_edge(0, axi.w_edge, axi.b_edge + 2, "FRAMING cleared");
+
+    // oversize
+    fill_random(bytes, 65600, 0);
+    embed_random(bytes, 20, 0);
+    send(make_packet(bytes));
+    drain();
+    check_counters();
+    check_irq("OVERSIZE");
+    regs.write(REG_ERR_STATUS, 32'h2);
+    check_irq("OVERSIZE cleared");
+
+    // BUSY under a mask that excludes it, then included
+    regs.write(REG_IRQ_ENABLE, 32'h7B);
+    regs.read(count_addr(0), data);
+    check_irq("BUSY masked");
+    regs.write(REG_IRQ_ENABLE, 32'h04, 4'h1);
+    check_irq_edge(1, axi.w_edge, axi.b_edge + 2, "BUSY unmasked");
+    regs.write(REG_ERR_STATUS, 32'h4);
+    check_irq("BUSY cleared");
+
+    // register refusals one by one while stopped
+    stop_matcher();
+    regs.write(REG_IRQ_ENABLE, 32'h7F);
+    regs.write(REG_STAGE_META, 32'h0003_0000);
+    regs.write(REG_TBL_CMD, tbl_cmd(0, 1, 0, 0));
+    check_irq_edge(1, axi.w_edge, axi.b_edge + 2, "ENTRY_LENGTH refusal");
+    regs.write(REG_ERR_STATUS, 32'h8);
+    check_irq("ENTRY_LENGTH cleared");
+    regs.write(count_addr(1), 32'h801);
+    check_irq("COUNT_RANGE");
+    regs.write(REG_ERR_STATUS, 32'h10);
+    regs.write(REG_TBL_CMD, tbl_cmd(3, 0, 0, 1));
+    check_irq("INDEX_RANGE");
+    regs.write(REG_ERR_STATUS, 32'h20);
+    regs.write(REG_ID, 32'h0);
+    check_irq("DECODE");
+    regs.write(REG_ERR_STATUS, 32'h40);
+    check_irq("all cleared");
+    regs.check_reg(REG_ERR_STATUS);
+    for (int c = 0; c < NUM_CLASSES; c++) s_reload_seed(c);
+    enable_matcher();
+    random_traffic(60, 1, 300);
+    drain();
+    check_counters();
+  endtask
+
+  // Fixed latency of every event that finds the port free (finding 2)
+  task automatic test_latency();
+    load_random_full();
+    mon.ready_percent = 100;
+    drv.outer_gap_max = 40;
+    for (int i = 0; i < 200; i++) send(random_packet(1, 120, rng.range(0, 4), 1));
+    drain();
+    drv.outer_gap_max = 0;
+    for (int i = 0; i < 200; i++) send(random_packet(1, 200, rng.range(0, 6), 1));
+    drain();
+    check(sb.latency_checked >= 400, $sformatf("only %0d events measured", sb.latency_checked));
+    check(sb.latency_min == SPEC_LATENCY && sb.latency_max == SPEC_LATENCY, "latency not fixed");
+  endtask
+
+  // One beat per cycle within the throughput bound at full capacity (finding 2)
+  task automatic test_throughput();
+    load_random_full();
+    mon.ready_percent = 100;
+    wait_cycles(5);
+    for (int i = 0; i < 300; i++) send(random_packet(8, 600, rng.range(0, 6), 2));
+    for (int i = 0; i < 200; i++) send(random_packet(1, 24, rng.range(0, 1), 0));
+    measured_run("throughput", 1);
+  endtask
+
+  // The review's case: three-beat packets with two match_count in the first beat
+  // and one two beats later, between packets without a match (finding 2)
+  task automatic test_records();
+    byte unsigned bytes[$];
+    int           a;
+    int           b;
+    int           m;
+
+    load_random_full();
+    mon.ready_percent = 100;
+    wait_cycles(5);
+    for (int i = 0; i < 400; i++) begin
+      fill_random(bytes, 24, 0);
+      if (i % 2 == 0) begin
+        a = find_length(0, 4);
+        b = find_length(0, 4);
+        embed(bytes, 0, a, 3);
+        embed(bytes, 0, b, 7);
+        if (i % 4 == 0) begin
+          m = rng.below(sig_count[0]);
+          embed(bytes, 0, m, 16 + rng.range(sig_len[0][m], 7));
+        end
+      end
+      send(make_packet(bytes));
+    end
+    measured_run("three-beat records", 1);
+    check(sb.latency_checked >= 600, $sformatf("only %0d events measured", sb.latency_checked));
+  endtask
+
+  // A burst beyond the slack throttles intake and loses nothing (finding 2)
+  task automatic test_slack_burst();
+    add_run_set();
+    mon.ready_percent = 100;
+    wait_cycles(5);
+    send(run_packet(800));
+    measured_run("burst of 24 events per beat", 0);
+    check(sb.excess_max > SPEC_SLACK, "burst within the slack");
+    check(drv.m_stalls > 0, "intake never stalled under a burst beyond the slack");
+    $display("[%s] burst: first intake stall after %0d beats, event port busy %0d of %0d cycles",
+             test_name, drv.m_first_stall, mon.m_events, mon.m_cycles);
+    // intake at full rate again afterwards
+    stop_matcher();
+    load_random_full();
+    mon.ready_percent = 100;
+    for (int i = 0; i < 100; i++) send(random_packet(8, 300, rng.range(0, 3), 1));
+    measured_run("after the burst", 1);
+  endtask
+
+  // Match count saturation in an oversize packet that matches at every offset
+  task automatic test_count_saturation();
+    add_run_set();
+    mon.ready_percent = 100;
+    send(run_packet(66000));
+    send(run_packet(40));
+    drain(4000000);
+    check(sb.oversize == 1, "oversize end event");
+  endtask
 
   // --------------------------------------------------------------------------
   // Dispatcher
   // --------------------------------------------------------------------------
+  task automatic run_test(string name);
+    case (name)
+      "random_full":        test_random_full();
+      "structured_counter": test_structured(KIND_COUNTER);
+      "structured_ascii":   test_structured(KIND_ASCII);
+      "structured_prefix":  test_structured(KIND_PREFIX);
+      "lanes":              test_lanes();
+      "edges":              test_edges();
+      "suffix":             test_suffix();
+      "near_miss":          test_near_miss();
+      "every_offset":       test_every_offset();
+      "boundary":           test_boundary();
+      "short_packets":      test_short_packets();
+      "framing":            test_framing();
+      "oversize":           test_oversize();
+      "idle_gaps":          test_idle_gaps();
+      "backpressure":       test_backpressure();
+      "disable_reload":     test_disable_reload();
+      "busy_traffic":       test_busy_traffic();
+      "busy_idle":          test_busy_idle();
+      "readback":           test_readback();
+      "register_errors":    test_register_errors();
+      "reset_traffic":      test_reset_traffic();
+      "reset_first_cycle":  test_reset_first_cycle();
+      "random_init":        test_random_init();
+      "irq_counters":       test_irq_counters();
+      "latency":            test_latency();
+      "throughput":         test_throughput();
+      "records":            test_records();
+      "slack_burst":        test_slack_burst();
+      "count_saturation":   test_count_saturation();
+      default:              fail($sformatf("unknown test %s", name));
+    endcase
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random_full";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    rng  = new(64'(seed));
-    sb   = new();
+    rng = new(64'(seed));
+    sb = new();
     drv_rng = new(rng.next64());
     mon_rng = new(rng.next64());
     axi_rng = new(rng.next64());
-    drv  = new(tb_if, drv_rng, sb);
-    mon  = new(tb_if, mon_rng, sb);
-    axi  = new(tb_if, axi_rng);
+    drv = new(tb_if, drv_rng, sb);
+    mon = new(tb_if, mon_rng, sb);
+    axi = new(tb_if, axi_rng);
     regs = new(axi, sb, drv);
     next_tag = rng.below(65536);
     check(macl_sig_config(BEAT_BYTES, CLASS0_CAPACITY, CLASS1_CAPACITY, CLASS2_CAPACITY) == 0,

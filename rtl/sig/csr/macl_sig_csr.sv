@@ -155,9 +155,10 @@ module macl_sig_csr
   // Request slots
   // --------------------------------------------------------------------------
   // Each channel holds one request from its handshake until its response is
-  // taken, so ready is simply the free slot. Gating with the reset lets the
-  // port take a request in the first cycle after reset ends, which a
-  // register released on that edge could not.
+  // taken, so ready is the free slot once the port is open. The port opens
+  // one cycle after reset ends, because ready gated by the reset net itself
+  // would put that net, with its load of every flop, in a data path.
+  logic                  port_open_q;
   logic                  aw_held_q;
   logic [AXI_ADDR_W-1:0] aw_addr_q;
   logic                  w_held_q;
@@ -172,9 +173,9 @@ module macl_sig_csr
   logic                  b_fire;
   logic                  r_fire;
 
-  assign s_axi_awready_o = rst_ni && !aw_held_q;
-  assign s_axi_wready_o  = rst_ni && !w_held_q;
-  assign s_axi_arready_o = rst_ni && !ar_held_q;
+  assign s_axi_awready_o = port_open_q && !aw_held_q;
+  assign s_axi_wready_o  = port_open_q && !w_held_q;
+  assign s_axi_arready_o = port_open_q && !ar_held_q;
 
   assign aw_fire         = s_axi_awvalid_i && s_axi_awready_o;
   assign w_fire          = s_axi_wvalid_i && s_axi_wready_o;
@@ -184,12 +185,14 @@ module macl_sig_csr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aw_held_q <= 1'b0;
-      w_held_q  <= 1'b0;
-      ar_held_q <= 1'b0;
+      port_open_q <= 1'b0;
+      aw_held_q   <= 1'b0;
+      w_held_q    <= 1'b0;
+      ar_held_q   <= 1'b0;
     end else begin
+      port_open_q <= 1'b1;
       aw_held_q <= (aw_held_q && !b_fire) || aw_fire;
-      w_held_q  <= (w_held_q && !b_fire) || w_fire;
+      w_held_q <= (w_held_q && !b_fire) || w_fire;
       ar_held_q <= (ar_held_q && !r_fire) || ar_fire;
     end
   end

@@ -6,36 +6,39 @@
 module macl_sig_cover
   import macl_sig_pkg::*;
 #(
-    parameter int unsigned BeatBytes   = BEAT_BYTES,
-    parameter int unsigned RecordDepth = RECORD_DEPTH
+    parameter  int unsigned BeatBytes   = BEAT_BYTES,
+    parameter  int unsigned RecordDepth = RECORD_DEPTH,
+    localparam int unsigned CreditW     = $clog2(RecordDepth + 1),
+    localparam int unsigned LaneW       = $clog2(BeatBytes),
+    // ERR_STATUS bits, BUSY among them
+    localparam int unsigned ErrBits     = 7,
+    localparam int unsigned ErrBusy     = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic port_rst_ni,
 
     // Payload and event ports
-    input logic                  pay_valid_i,
-    input logic                  pay_ready_i,
-    input logic [BeatBytes-1:0]  pay_keep_i,
-    input logic                  pay_last_i,
-    input logic                  evt_valid_i,
-    input logic                  evt_ready_i,
-    input macl_sig_event_t       evt_i,
+    input logic                            pay_valid_i,
+    input logic                            pay_ready_i,
+    input logic            [BeatBytes-1:0] pay_keep_i,
+    input logic                            pay_last_i,
+    input logic                            evt_valid_i,
+    input logic                            evt_ready_i,
+    input macl_sig_event_t                 evt_i,
 
     // Front end and hits
-    input logic                                   enable_i,
-    input logic [$clog2(RecordDepth+1)-1:0]       credits_i,
-    input logic                                   in_packet_i,
-    input logic                                   beat_valid_c2_i,
-    input logic [BeatBytes-1:0][NUM_CLASSES-1:0]  hit_c2_i,
+    input logic                                  enable_i,
+    input logic [  CreditW-1:0]                  credits_i,
+    input logic                                  in_packet_i,
+    input logic                                  beat_valid_c2_i,
+    input logic [BeatBytes-1:0][NUM_CLASSES-1:0] hit_c2_i,
 
     // Register block
-    input macl_sig_table_req_t table_req_i,
-    input logic                busy_refusal_i,
-    input logic                tbl_cmd_sel_i
+    input macl_sig_table_req_t               table_req_i,
+    input logic                [ErrBits-1:0] refuse_bit_i,
+    input logic                              tbl_cmd_sel_i
 );
-
-  localparam int unsigned LaneW = $clog2(BeatBytes);
 
   // Arms the history registers one cycle after the first edge, because
   // they start from random values and reset never reaches them.
@@ -140,7 +143,7 @@ module macl_sig_cover
   // --------------------------------------------------------------------------
   TableRefusedRunning_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    busy_refusal_i && tbl_cmd_sel_i && enable_i);
+    refuse_bit_i[ErrBusy] && tbl_cmd_sel_i && enable_i);
 
   covergroup table_read_cg;
     kind: coverpoint table_req_i.table_sel {
@@ -192,6 +195,6 @@ bind macl_sig_top macl_sig_cover #(
     .beat_valid_c2_i(beat_valid_c2),
     .hit_c2_i       (hit_c2),
     .table_req_i    (table_req),
-    .busy_refusal_i (u_csr.refuse_bit[2]),
+    .refuse_bit_i   (u_csr.refuse_bit),
     .tbl_cmd_sel_i  (u_csr.sel_tbl_cmd)
 );

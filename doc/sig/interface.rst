@@ -423,7 +423,10 @@ Offset  Name         Access Description
 ======= ============ ====== ================================================================
 
 Registers marked * are accessible only in the stopped state (Section 8.1).
-Every other address is unmapped.
+Every other address is unmapped, and so is every address with bits 1:0 not
+zero. COUNTn holds bits 11:0, and its range check uses the whole 32-bit word
+after the strobes, so a write with any higher bit set is refused. The
+readback registers read 0 after reset until the first table read.
 
 9.3 Error and interrupt bits
 ----------------------------

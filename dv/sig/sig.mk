@@ -48,3 +48,4 @@ TESTS += sig:throughput:127
 TESTS += sig:records:128
 TESTS += sig:slack_burst:129
 sig_SRCS += dv/sig/coverage/macl_sig_cover.sv
+sig_SRCS += $(SIG_BIND_SRCS)

@@ -1278,19 +1278,20 @@ module tb_sig;
       case (round)
         0: begin
           regs.write(REG_IRQ_ENABLE, value, 4'hF, 1);
-          if (axi.aw_edge != leave + 1 || axi.w_edge != leave + 1) begin
+          // offered in the first cycle, taken when the registered ready rises
+          if (axi.aw_edge != leave + 2 || axi.w_edge != leave + 2) begin
             port_errors++;
-            $display("[%0t] RESET ERROR: write accepted at edges %0d/%0d, first cycle ends at %0d",
-                     $time, axi.aw_edge, axi.w_edge, leave + 1);
+            $display("[%0t] RESET ERROR: write accepted at edges %0d/%0d, ready rises at %0d",
+                     $time, axi.aw_edge, axi.w_edge, leave + 2);
           end
           regs.check_reg(REG_IRQ_ENABLE);
         end
         1: begin
           regs.read(REG_ID, data, 1);
-          if (axi.ar_edge != leave + 1) begin
+          if (axi.ar_edge != leave + 2) begin
             port_errors++;
-            $display("[%0t] RESET ERROR: read accepted at edge %0d, first cycle ends at %0d",
-                     $time, axi.ar_edge, leave + 1);
+            $display("[%0t] RESET ERROR: read accepted at edge %0d, ready rises at %0d",
+                     $time, axi.ar_edge, leave + 2);
           end
         end
         default: begin

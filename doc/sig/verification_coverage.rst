@@ -33,21 +33,22 @@ listed. The model self-test (``sig_model:selftest:1``) is a C program and
 writes no data file. It is named in ``NOCOV_TESTS``, and a missing data file
 of any other test fails the check, as does a data file of a test named there.
 
-The results of the last run, with every test of the block passing, are given
-in Table 3.
+Table 3 gives the figures of the last run. It took the data of every test of
+the block except sig:stopped_rise, which failed at the time and wrote no data
+file, so ``make coverage`` failed on that file alone.
 
 .. table:: Table 3. Coverage results
 
    ============  ==============  ======  ==============  ======
    Unit          Lines           %       Branches        %
    ============  ==============  ======  ==============  ======
-   sig/csr       212 of 212      100.0   104 of 104      100.0
+   sig/csr       214 of 214      100.0   104 of 104      100.0
    sig/events    86 of 86        100.0   18 of 18        100.0
    sig/frontend  72 of 72        100.0   36 of 36        100.0
    sig/hash      38 of 38        100.0   12 of 12        100.0
    sig/index     70 of 70        100.0   16 of 16        100.0
-   sig/verify    56 of 56        100.0   10 of 10        100.0
-   Total         534 of 534      100.0   196 of 196      100.0
+   sig/verify    61 of 61        100.0   12 of 12        100.0
+   Total         541 of 541      100.0   198 of 198      100.0
    ============  ==============  ======  ==============  ======
 
 2.2 Exclusions
@@ -103,5 +104,6 @@ The first possible offset of a class is the key length minus one, reached by
 a signature of that length at the first byte of the packet. A match at the
 last byte is counted at the end event, when the offset of the packet's last
 match event is one below its length. The other cover properties of the RTL
-(register refusals, AW and W order, record handover, credit return and count
-saturation) are counted with these.
+(register refusals and table commands, AW and W order, drain after a disable,
+record handover, double credit return, count saturation and every key valid)
+are counted with these.

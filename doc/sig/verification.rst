@@ -1,0 +1,238 @@
+======================================
+Signature Matcher Verification Plan
+======================================
+
+1 Environment
+=============
+
+The block is verified at the top level in one testbench, ``tb_sig``, which
+drives ``macl_sig_top`` through its own ports only. A payload driver sends
+packets with idle cycles inside and between them, an event monitor applies
+random backpressure, and an AXI4-Lite master with random channel delays loads
+the tables through the table command. Every accepted beat is fed to a C
+reference model over DPI, written from the interface specification. The
+model is a direct search: for each packet, each end offset and each loaded
+signature in class order, it compares the bytes. Every event is compared in
+order with the model's on all fields, and the test fails on a missing or
+extra event, on a wrong register response, on an assertion or on the cycle
+watchdog. A register predictor computes each AXI response from the order of
+checks of the interface specification (Section 10.2).
+
+The signature sets and the tables are built in C on fixed seeds. The table
+builder follows Section 6 of the interface specification: buckets largest
+first, a pilot search over the 65,536 values of each bucket, and a seed
+retry. It fails with an error when a set cannot be built. A second
+computation of the index, written separately (CRCs bit-reversed and most
+significant bit first, the S-box from the field inverse, 64-bit arithmetic),
+checks after every build that each signature lands on its own entry and that
+every entry below the count is written once.
+
+Every test runs on a fixed seed from random initial state
+(``--x-assign unique --x-initial unique``, ``+verilator+rand+reset+2``) with
+the assertions of every module on and the flow checker of Section 4 bound
+into the top level. The benches are listed in Table 1. The index and events
+units are the hardest and have full unit benches, and the others have short
+ones with their own references.
+
+.. table:: Table 1. Testbenches
+
+   =================  ==================  ==========================  ================================================
+   Bench              Top                 Size                        Checks
+   =================  ==================  ==========================  ================================================
+   sig                tb_sig              Shipped                     Events against the model, registers, latency,
+                                                                      throughput, reset
+   sig_index          tb_sig_index        Shipped and formal          Index against a separate implementation of
+                                                                      Section 6.3, pilot port, latency of 5
+   sig_verify         tb_sig_verify       Shipped and formal          Hits, IDs and length checks, entry port
+   sig_verify_macro   tb_sig_verify       Shipped, macro models       As sig_verify on the RAM macro models
+   sig_events         tb_sig_events       Shipped                     Records, order, counts, credits, latency of 2,
+                                                                      slack, reset, against a reference queue
+   sig_events_small   tb_sig_events       Formal                      As sig_events
+   hash               tb_sig_hash         Shipped and formal          Hashes of every lane and class against a C
+                                                                      implementation of Section 6.2
+   frontend           tb_sig_frontend     Shipped and formal          Windows, valid lengths, context, credits
+   sig_flow           tb_sig_flow         Formal                      Flow checker on front end and events
+   sig_flow_full      tb_sig_flow         Shipped                     As sig_flow
+   =================  ==================  ==========================  ================================================
+
+``sig_model:selftest:1`` runs the C model, builder and index check alone: the
+hash vectors of the specification, every set kind built at full and at 70 %
+load in every class, forced seed retries, faults planted in tables, and
+hand-made packets with expected events written from the specification.
+
+2 Coverage
+==========
+
+2.1 Metrics
+-----------
+
+``make test`` builds every bench of the signature matcher with Verilator
+line, branch and user coverage, and every test writes its own data file.
+``make coverage`` merges these files with those of the classifier through
+``verilator_coverage`` and reports each folder under ``rtl/sig`` as a unit,
+with a total of its own beside the classifier's. It needs no build or run of
+its own. The targets are given in Table 2.
+
+.. table:: Table 2. Coverage targets
+
+   ==========  ========================================================  ======
+   Metric      Counted                                                   Target
+   ==========  ========================================================  ======
+   Lines       Source lines of ``rtl/sig`` reached by any test of any     90 %
+               bench, per unit (folder under ``rtl/sig``) and in total
+   Branches    Verilator branch points (both arms of every ``if`` and     90 %
+               conditional operator), per unit and in total
+   Cover bins  Every bin of Table 4 and every cover property of the       Every
+               signature matcher RTL                                      bin
+   ==========  ========================================================  ======
+
+A line reached at any size counts, so the formal-size benches
+(``sig_events_small``, ``sig_flow``) add to the shipped ones. The shared
+wrappers of ``rtl/common`` are counted once, as the unit ``common`` of the
+classifier. The top level and the package hold only instances, continuous
+assignments and constants, so they carry no line or branch point and are not
+listed. The model self-test (``sig_model:selftest:1``) is a C program and
+writes no data file. It is named in ``NOCOV_TESTS``, and a missing data file
+of any other test fails the check, as does a data file of a test named there.
+
+Table 3 gives the figures of the last run. It took the data of every test of
+the block except sig:stopped_rise, which failed at the time and wrote no data
+file, so ``make coverage`` failed on that file alone.
+
+.. table:: Table 3. Coverage results
+
+   ============  ==============  ======  ==============  ======
+   Unit          Lines           %       Branches        %
+   ============  ==============  ======  ==============  ======
+   sig/csr       214 of 214      100.0   104 of 104      100.0
+   sig/events    86 of 86        100.0   18 of 18        100.0
+   sig/frontend  72 of 72        100.0   36 of 36        100.0
+   sig/hash      38 of 38        100.0   12 of 12        100.0
+   sig/index     70 of 70        100.0   16 of 16        100.0
+   sig/verify    61 of 61        100.0   12 of 12        100.0
+   Total         541 of 541      100.0   198 of 198      100.0
+   ============  ==============  ======  ==============  ======
+
+2.2 Exclusions
+--------------
+
+Exclusions share ``dv/coverage/exclusions.txt`` with the classifier, with the
+same rules. The signature matcher has one kind. The constant functions of
+the hash (``shift_bit``, ``crc_matrix`` and ``crc_offset`` in
+``macl_sig_crc``, ``sbox_table`` in ``macl_sig_sbox``) are called only to
+set localparams. Verilator evaluates them at elaboration, so the counters of
+their 38 lines never run. The XOR trees and the S-box table built from them
+are covered and checked by the hash vectors and ``TableCorners_A``. No
+reachable line or branch of the block is excluded.
+
+2.3 Cover points
+----------------
+
+The cover points of the test plan are covergroups and cover properties in
+``dv/sig/coverage/macl_sig_cover.sv``, bound into ``macl_sig_top`` in the
+top-level bench. They observe the ports and, where a port does not show the
+case, the credit counter, packet state, hits and register decode of the
+units. Cover properties in the RTL of the front end, events unit and
+register block complete the list. Table 4 gives each case of the plan with
+its cover points and the tests that reach it.
+
+.. table:: Table 4. Cover points
+
+   ====================================  ==============================================  ===========================================
+   Case                                  Cover points                                    Tests
+   ====================================  ==============================================  ===========================================
+   A match in every lane and class       ``match_cg.lane_x_class`` (24 bins)             sig:lanes, sig:random_full
+   A match at the first possible         ``first_offset_cg.cls`` (offsets 3, 7 and 15)   sig:edges, sig:every_offset
+   offset of each class
+   A match at the last byte of a packet  MatchAtLastByte_C                               sig:edges, sig:lanes
+   A beat with every hit set             EveryHitInBeat_C                                sig:every_offset, sig:slack_burst,
+                                                                                         sig:count_saturation
+   Empty packet                          EmptyPacket_C, EmptyLastBeat_C                  sig:short_packets, frontend:random
+   One-byte packet                       OneBytePacket_C                                 sig:short_packets, sig:boundary
+   Framing error on a non-last beat      FramingNonLastBeat_C, FramingError_C            sig:framing, frontend:framing
+   Framing error on a last beat          FramingLastBeat_C, FramingError_C               sig:framing, frontend:framing
+   Oversize packet                       OversizeEnd_C, Oversize_C                       sig:oversize, sig:count_saturation
+   Credit stall, ENABLE set and no       CreditStall_C, CreditsExhausted_C               sig:every_offset, sig:slack_burst,
+   credit left                                                                           frontend:starve
+   Record store full                     StoreFull_C                                     sig:count_saturation, sig_events:dense
+   Event backpressure                    EventBackpressure_C                             sig:backpressure
+   Table access refused while running    TableRefusedRunning_C, RefusedBusy_C            sig:busy_traffic, sig:busy_idle
+   Each table kind read back, per class  ``table_read_cg.kind_x_class``, PilotRead_C,    sig:readback
+                                         EntryRead_C
+   Reset in mid-packet                   ResetMidPacket_C                                sig:reset_traffic
+   ====================================  ==============================================  ===========================================
+
+The first possible offset of a class is the key length minus one, reached by
+a signature of that length at the first byte of the packet. A match at the
+last byte is counted at the end event, when the offset of the packet's last
+match event is one below its length. The other cover properties of the RTL
+(register refusals and table commands, AW and W order, drain after a disable,
+record handover, double credit return, count saturation and every key valid)
+are counted with these.
+
+3 Tests
+=======
+
+Table 5 lists the top-level tests. Each runs on the seed named with it and
+loads its tables through the registers.
+
+.. table:: Table 5. Top-level tests
+
+   ========================  ===========================================================================
+   Test                      Stimulus and check
+   ========================  ===========================================================================
+   random_full:101           Random sets filling every class to capacity, random packets
+   structured_counter:102    4-byte counters in class 0, counters in classes 1 and 2, full capacity
+   structured_ascii:103      ASCII decimal numbers in every class at full capacity
+   structured_prefix:104     Strings sharing a long prefix in every class at full capacity
+   lanes:105                 Signatures ending in every lane and spanning beats
+   edges:106                 Matches at the first possible offset and at the packet's last byte
+   suffix:107                A class-0 signature that is the suffix of a class-2 one
+   near_miss:108             Payloads differing from a signature in one byte
+   every_offset:109          A payload in which a signature matches at every offset (intake throttled)
+   boundary:110              Back-to-back packets where a signature would span the boundary
+   short_packets:111         Empty and one-byte packets, empty last beats
+   framing:112               Framing errors on non-last and last beats, FRAMING counter
+   oversize:113              Packets past 65,535 bytes
+   count_saturation:130      A packet with more than 65,535 matches
+   idle_gaps:114             Idle cycles inside packets
+   backpressure:115          Random event backpressure with long stalls
+   disable_reload:116        Disable in mid-packet, reload of every table, enable
+   busy_traffic:117          Every table, count and seed access while enabled with traffic: SLVERR,
+                             BUSY, traffic undisturbed
+   busy_idle:118             The same while enabled with no traffic
+   readback:119              Readback of every table kind in every class
+   register_errors:120       Every refusal of Section 10.2, strobes, W1C, unmapped addresses
+   reset_traffic:121         Reset in mid-traffic, reload, traffic
+   reset_first_cycle:122     An AXI access and a payload beat offered in the first cycle after reset
+   random_init:123, 124      Random initial state, reset, load and traffic
+   irq_counters:125          Interrupt edges, mask, PACKETS, MATCHES and FRAMING against the model
+   latency:126               Latency of every event that finds the port free (Section 5.4)
+   throughput:127            Traffic within the bound of Section 5.5 at full capacity: no intake stall
+   records:128               Three-beat packets with two matches in the first beat
+   slack_burst:129           A burst beyond the slack: intake throttled, nothing lost, full rate after
+   ========================  ===========================================================================
+
+Each finding of the design review has its tests (design review, Table 1).
+
+4 Formal proofs
+===============
+
+``make formal`` proves the event flow of the front end and the events unit at
+the formal size (2-byte beats, 32 records) by k-induction, with the hash,
+index and verify units replaced by a delay line whose hits and IDs are free
+inputs. The properties cover event order and fields, one end event per
+packet, nothing lost or duplicated, the credit and record invariants, the
+latency of 16 cycles and the progress of both ports. The same properties run
+as concurrent SVA in every top-level test. ``dv/sig/formal/README.rst`` gives
+the harness, the properties, the run times and the faults planted on copies
+to show that each proof can fail. The lookup path (hash, index, verify) is
+not proved. Simulation checks it against the model.
+
+5 Mutants
+=========
+
+``make mutants`` also runs the block's own table of one-line faults,
+``dv/sig/mutants/mutants.tsv``, drawn once with ``shuf`` across its units,
+half in control logic and half in data logic. ``dv/mutants/README.rst`` gives
+the draws and the outcome of every row.

@@ -1,6 +1,11 @@
 # Motala-ACL
 
-Motala-ACL is a five-tuple packet classifier IP block in SystemVerilog. It
+Motala-ACL holds two IP blocks in SystemVerilog, each usable alone: a packet
+classifier (`macl_top`, described first) and a signature matcher
+(`macl_sig_top`, section Signature matcher). They share only the wrappers in
+`rtl/common`.
+
+The classifier is a five-tuple packet classifier. It
 holds 4,096 IPv4 rules or 2,048 IPv6 rules in two banks, matches ports against
 explicit ranges, and returns one lookup per cycle at a fixed latency of 16
 cycles, whatever the rule set and the update load. Rules are written under
@@ -64,6 +69,8 @@ issues). The figures below name the make target that measured each.
   coverage targets and formal proofs.
 - `doc/design_review.rst`: review findings with their fixes and tests.
 - `sw/macl_regs.h`: register header for software.
+- `doc/sig/` and `sw/macl_sig_regs.h`: the same documents and header for the
+  signature matcher.
 
 ## Building and testing
 
@@ -81,13 +88,13 @@ OpenROAD flow for ASAP7 outside CI, with `FLOW_HOME` pointing to the flow.
 
 | Target   | What it does                                                         |
 |----------|----------------------------------------------------------------------|
-| lint     | Verilator -Wall and slang on the shipped file lists, waivers in `rtl/lint` |
-| elab     | Yosys reads the shipped and formal-size builds, checks for latches, loops, undriven and multiply driven nets |
+| lint     | Verilator -Wall and slang on the shipped file lists of both blocks, waivers in `rtl/lint`, and a C compile of the register headers |
+| elab     | Yosys reads the shipped and formal-size builds of both blocks, checks for latches, loops, undriven and multiply driven nets |
 | test     | Unit and top-level testbenches on fixed seeds, random initial state, assertions and bound checkers on, coverage data per test |
-| coverage | Merges the coverage data of the last `make test`: lines and branches of `rtl/` per unit against 90 %, every cover bin of the test plan, exclusions in `dv/coverage/exclusions.txt` |
-| formal   | SymbiYosys proofs of order, progress and update atomicity at the formal size (`dv/formal`) |
-| mutants  | Every row of `dv/mutants/mutants.tsv` applied to its own copy and run against its test or eqy proof |
-| synth    | OpenROAD flow synthesis of the whole top at ASAP7, setup at WC and hold at BC before placement with the worst path of each stage (`SIZE=full` by default) |
+| coverage | Merges the coverage data of the last `make test`: lines and branches of `rtl/` per unit of each block against 90 %, every cover bin of both test plans, exclusions in `dv/coverage/exclusions.txt` |
+| formal   | SymbiYosys proofs of order, progress and update atomicity at the formal size (`dv/formal`), and of the matcher's event flow (`dv/sig/formal`) |
+| mutants  | Every row of `dv/mutants/mutants.tsv` and `dv/sig/mutants/mutants.tsv` applied to its own copy and run against its test or eqy proof |
+| synth    | OpenROAD flow synthesis of the whole top at ASAP7, setup at WC and hold at BC before placement with the worst path of each stage (`SIZE=full` by default; `TOP=sig` for the signature matcher) |
 | pnr      | Layout of each unit named in `syn/Makefile` alone, at the layout size and from the one `syn/config.mk` and `syn/constraint.sdc`, then sign-off timing and the check `syn/check_pnr.py` over every unit |
 | netlist  | Gate-level tests of the synthesized top of `make synth SIZE=layout` (run first with the same `BUILD`; `NETLIST=` names another netlist), see `dv/netlist/netlist.mk` |
 
@@ -163,6 +170,98 @@ synthesis. Slacks are the worst of each check after routing, in ps.
 | macl_resolver | 6,298 | 1 fakeram7_2048x39 | +41.2 | +20.3 | +118.0 | +252.6 | 8,394, 0 | 0 | passed |
 | macl_update_engine | 11,597 | none | +96.1 | +9.7 | +61.6 | +278.7 | 18,354, 0 | 0 | passed |
 | macl_csr | 11,170 | none | -1.6 | +16.5 | +85.4 | +182.3 | 18,047, 0 | 0 | failed (one endpoint) |
+
+## Signature matcher
+
+The signature matcher is the repository's second block, usable alone with
+its own top level `macl_sig_top`, register header `sw/macl_sig_regs.h` and
+documents in `doc/sig/`. It scans packet payload 8 bytes per cycle for up to
+4,096 byte-string signatures of 4 to 32 bytes in three length classes, and
+reports every occurrence as an event. Each class is a minimal perfect hash
+(hash and displace with a 16-bit pilot per bucket of four keys), so every
+lookup costs one pilot read, one entry read and one exact compare, and the
+pipeline has no search and no data-dependent stall. It shares only the common
+wrappers in `rtl/common` with the classifier.
+
+```
+ payload stream                                                              event stream
+ (8 bytes, keep, +-----------+   +----------+   +-----------+   +----------+   +-----------+
+  last, tag) --->| front end |-->| hash     |-->| index     |-->| verify   |-->| events    |--> tag, match,
+                 | credits,  |   | CRC pair,|   | pilots,   |   | entries, |   | records,  |    class, ID,
+                 | framing,  |   | seed,    |   | f1+d0 f2, |   | 32-byte  |   | serializer|    offset, end
+                 | history   |   | S-box mix|   | (v n)>>16 |   | compare  |   | end event |
+                 +-----^-----+   +----------+   +-----^-----+   +----^-----+   +-----+-----+
+                       |  window and context delay lines  |          |               |
+                       +----------------------------------------------------------+ credits
+                       | enable, stopped    seeds   counts | pilot   | entry
+                 +-----+-----------------------------------+---------+------------------+
+ AXI4-Lite <---->|         control and status: table load and readback, counters       |--> irq
+                 +-----------------------------------------------------------------------+
+```
+
+Features:
+
+- 1,024, 2,048 and 1,024 signatures in classes of 4 to 7, 8 to 15 and 16 to
+  32 bytes, all full at once, random and structured sets alike.
+- One 8-byte beat per cycle (34.1 Gb/s at 533 MHz). Every match event leaves
+  exactly 16 cycles after the beat holding its last byte when the event port
+  is free. Events leave in packet, offset and class order, and each packet
+  ends with one end event carrying its length, match count and error flags.
+- Event backpressure stops intake through credits and never stretches the
+  latency. A beat without events costs no serializer cycle, and a record FIFO
+  slack of 16 events absorbs bursts.
+- Framing check, a 65,535-byte matching limit, tables loaded and read back
+  over AXI4-Lite while stopped, per-class seeds and counts, counters, sticky
+  errors and an interrupt.
+
+### Measured results of the signature matcher
+
+Every figure below was measured by the target named in its row, on the
+shipped build (8-byte beats, capacities 1,024, 2,048 and 1,024).
+
+| Figure | Target | Measured | Measured by |
+|--------|--------|----------|-------------|
+| Latency from the accepted beat to its event, port free | exactly 16 cycles (at most 16) | 16 for every such event in every test, for example 771 events in sig:latency and 1,112 in sig:throughput | make test (sig:latency:126, sig:throughput:127) |
+| Intake rate within the throughput bound, full capacity | one beat per cycle, no intake stall | 11,932 beats in 11,932 cycles, no stall (largest event excess over a run of beats 2); three-beat packets with two matches in the first beat, 1,200 beats in 1,200 cycles | make test (sig:throughput:127, sig:records:128) |
+| Burst beyond the slack of 16 events (24 events a beat) | intake throttled, nothing lost | first stall after 33 beats, 100 beats in 1,623 cycles with the event port busy 2,376 of 2,441 cycles, every event matched the model, then one beat per cycle again | make test (sig:slack_burst:129) |
+| Capacity | 4,096 signatures, every class full, random and structured | random, 4-byte counter, ASCII number and shared-prefix sets at full capacity in every class built with the first seed and matched the model | make test (sig:random_full:101, sig:structured_*:102-104, sig_model:selftest:1) |
+| Line coverage of `rtl/sig` | 90 % per unit | 100 % in every unit (541 of 541 lines) | make coverage |
+| Branch coverage of `rtl/sig` | 90 % per unit | 100 % in every unit (198 of 198 branches) | make coverage |
+| Cover bins of the test plan | every bin hit | 83 of 83 | make coverage |
+| Event flow proof, formal size | complete | order, one end event per packet, credits, latency of 16 and progress proved by k-induction (k = 1, base depth 4); cover run to depth 40 | make formal |
+| Setup at WC, 533 MHz, before placement | 0 ps or more | +409.9 ps, no violating endpoint, worst path from the class count through v x n to the index register (29 cells) | make synth TOP=sig |
+| Hold at BC before placement | 0 ps or more | -42.3 ps on 8,851 endpoints with ideal clocks (2,552 macro pins, 6,299 flops), left to hold repair after clock tree synthesis | make synth TOP=sig |
+| Standard cells and macros | none | 560,803 cells (66,294 um2), 120 fakeram7_2048x39 (406,437 um2): 112 for the entry tables, 8 for the class-1 pilot tables | make synth TOP=sig |
+| Table memory | 5.3 Mbit | 5,226,496 logical bits: entry tables 5,152,768 (8 copies), class-1 pilots 65,536 (8 copies), class-0 and class-2 pilots 8,192 in flip-flops (one array each with 8 read ports). The macros hold 9,584,640 bits, 54 % used | make synth TOP=sig |
+
+The worst setup path of each stage of the matcher's shipped build at WC
+before placement, from `make synth TOP=sig` (`timing_stages.rpt`), is given
+below. Cells counts the cells between the start and end pins.
+
+| Stage boundary | Worst path | Slack (ps) | Cells |
+|----------------|------------|-----------:|------:|
+| Inputs to I0 | evt_ready_i through the credit return to the credit flag | +672 | 13 |
+| I0 to I1 | packet offset to the context length | +1,289 | 8 |
+| I1 to H1 | window register hold | +1,335 | 2 |
+| H1 to H2 | window bytes through the class-2 CRC, seed and S-box | +627 | 20 |
+| H2 to H3 | MixColumns and second S-box to the hash register | +1,057 | 14 |
+| H3 to P0 | class count to the P0 valid | +897 | 10 |
+| P0 to P1 | bucket address through the flip-flop pilot table read | +798 | 17 |
+| P1 to M0 | class-1 pilot macro read data through d0 x f2 | +491 | 27 |
+| M0 to M1 | f1 + d0 f2 + 256 d1 | +672 | 26 |
+| M1 to M2 | class count through v x n to the index register | +410 | 29 |
+| Index table port | pilot macro read data to the readback register | +1,269 | 6 |
+| M2 to E0 | table select to the entry address | +1,394 | 9 |
+| E0 to E1 | table valid to the entry macro chip enable | +1,308 | 2 |
+| E1 to C1 | entry macro read data to the length check | +1,340 | 6 |
+| C1 to C2 | byte mismatches to the hit and ID registers | +1,417 | 6 |
+| Verify table port | entry macro read data to the readback register | +1,422 | 3 |
+| C2 to R | evt_ready_i to the record store | +561 | 18 |
+| R to O | evt_ready_i to the match count | +727 | 11 |
+| Delay lines | front end context to the context delay line | +1,656 | 2 |
+| Register block | evt_ready_i through the event statistics to the framing error counter | +440 | 13 |
+| Reset synchronizer | first to second stage | +1,707 | 1 |
+| Outputs | enable register to pay_ready_o | +1,115 | 3 |
 
 ## Known issues
 

@@ -27,6 +27,8 @@ TESTS += sig:short_packets:111
 TESTS += sig:framing:112
 TESTS += sig:oversize:113
 TESTS += sig:count_saturation:130
+TESTS += sig:partial_sets:132
+TESTS += sig:garbage_tables:131
 TESTS += sig:idle_gaps:114
 TESTS += sig:backpressure:115
 TESTS += sig:disable_reload:116
@@ -41,6 +43,7 @@ TESTS += sig:reset_first_cycle:122
 TESTS += sig:random_init:123
 TESTS += sig:random_init:124
 TESTS += sig:irq_counters:125
+TESTS += sig:stopped_rise:133
 
 # Targets
 TESTS += sig:latency:126

@@ -75,6 +75,17 @@ void macl_sig_hash(const uint8_t *key, int key_length, uint64_t seed, uint32_t *
 /* ----------------------------------------------------------------------------
  * Seeds
  * ------------------------------------------------------------------------- */
+/* First seed of each class, XORed into every attempt */
+static uint64_t seed_base[MACL_SIG_CLASSES];
+
+void macl_sig_build_seed_base(int cls, long long seed) {
+  if (cls >= 0 && cls < MACL_SIG_CLASSES) seed_base[cls] = (uint64_t)seed;
+}
+
+long long macl_sig_build_seed_base_of(int cls) {
+  return cls >= 0 && cls < MACL_SIG_CLASSES ? (long long)seed_base[cls] : 0;
+}
+
 /* The first attempt uses seed 0, later ones a splitmix64 sequence */
 static uint64_t build_seed(int attempt) {
   uint64_t state = 0x9E3779B97F4A7C15ull * (uint64_t)attempt;
@@ -213,9 +224,10 @@ int macl_sig_build_table(int cls, const macl_sig_t *sigs, int count, macl_sig_ta
   int *next;
   int *bucket_size;
   int status = -1;
+  uint64_t base = cls >= 0 && cls < MACL_SIG_CLASSES ? seed_base[cls] : 0;
 
   table->count = count;
-  table->seed = 0;
+  table->seed = base;
   table->seeds_tried = 0;
   for (int b = 0; b < table->buckets; b++) table->pilot[b] = 0;
   for (int i = 0; i < table->capacity; i++) table->slot[i] = -1;
@@ -234,7 +246,7 @@ int macl_sig_build_table(int cls, const macl_sig_t *sigs, int count, macl_sig_ta
   bucket_size = (int *)malloc(sizeof(int) * (size_t)table->buckets);
 
   for (int attempt = 0; attempt < MACL_SIG_MAX_SEEDS; attempt++) {
-    uint64_t seed = build_seed(attempt);
+    uint64_t seed = build_seed(attempt) ^ base;
     table->seeds_tried = attempt + 1;
     if (attempt_build(cls, sigs, count, seed, table, hashes, order, first, next, bucket_size) ==
         0) {

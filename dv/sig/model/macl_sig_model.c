@@ -144,6 +144,7 @@ int macl_sig_config(int beat_bytes, int cap0, int cap1, int cap2) {
   }
   state->rejected = 0;
   memset(state->popped, 0, sizeof(state->popped));
+  for (int cls = 0; cls < MACL_SIG_CLASSES; cls++) macl_sig_build_seed_base(cls, 0);
   clear_tables();
   reset_model();
   return 0;

@@ -95,6 +95,12 @@
  *        MACL_SIG_MAX_SEEDS works or the check fails. A class with n = 0
  *        builds at once with seed 0 and every pilot 0.
  *   int  macl_sig_build_all()              every class, 0 when all built
+ *   void macl_sig_build_seed_base(int cls, longint seed)
+ *        First seed of the class's later builds: the first attempt uses it
+ *        and every retry uses the fixed sequence XORed with it, and a class
+ *        with n = 0 takes it as well. macl_sig_config sets every class back
+ *        to 0, which gives the sequence above.
+ *   longint macl_sig_build_seed_base_of(int cls)
  *   int  macl_sig_build_seeds(int cls)     seeds tried by the last build
  *   int  macl_sig_table_count(int cls)     n of the last build (COUNTn)
  *   longint macl_sig_table_seed(int cls)   SEEDn_HI:SEEDn_LO
@@ -202,6 +208,8 @@ int macl_sig_set_rejected(void);
 /* Tables */
 int macl_sig_build(int cls);
 int macl_sig_build_all(void);
+void macl_sig_build_seed_base(int cls, long long seed);
+long long macl_sig_build_seed_base_of(int cls);
 int macl_sig_build_seeds(int cls);
 int macl_sig_table_count(int cls);
 long long macl_sig_table_seed(int cls);

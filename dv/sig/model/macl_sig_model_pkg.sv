@@ -83,6 +83,11 @@ package macl_sig_model_pkg;
   // --------------------------------------------------------------------------
   import "DPI-C" function int macl_sig_build(input int cls);
   import "DPI-C" function int macl_sig_build_all();
+  import "DPI-C" function void macl_sig_build_seed_base(
+    input int     cls,
+    input longint seed
+  );
+  import "DPI-C" function longint macl_sig_build_seed_base_of(input int cls);
   import "DPI-C" function int macl_sig_build_seeds(input int cls);
   import "DPI-C" function int macl_sig_table_count(input int cls);
   import "DPI-C" function longint macl_sig_table_seed(input int cls);

@@ -285,6 +285,44 @@ static void test_retry(void) {
   CHECK(macl_sig_build(1) == 0, "full class 1 build after the limit is lifted");
 }
 
+/* Builds that start from a chosen seed per class */
+static void test_seed_base(void) {
+  static const long long bases[MACL_SIG_CLASSES] = {0x0123456789ABCDEFll, 0x7EDCBA9876543211ll,
+                                                    0x00000000FFFFFFFFll};
+  int bytes[MACL_SIG_MODEL_MAX_BYTES];
+  int missed = 0;
+  macl_sig_config(8, 1024, 2048, 1024);
+  for (int cls = 0; cls < MACL_SIG_CLASSES; cls++) {
+    macl_sig_build_seed_base(cls, bases[cls]);
+    CHECK(macl_sig_build_seed_base_of(cls) == bases[cls], "class %d seed base not kept", cls);
+  }
+
+  /* n = 0 takes the base as well */
+  CHECK(macl_sig_build(2) == 0 && macl_sig_table_seed(2) == bases[2],
+        "empty class 2 built with seed %llx", (unsigned long long)macl_sig_table_seed(2));
+
+  for (int cls = 0; cls < MACL_SIG_CLASSES; cls++) {
+    macl_sig_set_generate(MACL_SIG_KIND_RANDOM, cls, -1, 40 + cls);
+    CHECK(macl_sig_build(cls) == 0, "class %d build from a seed base", cls);
+    CHECK(macl_sig_build_seeds(cls) > 1 || macl_sig_table_seed(cls) == bases[cls],
+          "class %d: first attempt used seed %llx", cls,
+          (unsigned long long)macl_sig_table_seed(cls));
+    CHECK(macl_sig_table_seed(cls) != 0, "class %d built with seed 0", cls);
+    for (int i = 0; i < macl_sig_set_size(cls); i++) {
+      int length = macl_sig_set_length(cls, i);
+      for (int p = 0; p < length; p++) bytes[p] = macl_sig_set_byte(cls, i, p);
+      missed += macl_sig_table_slot(cls, macl_sig_lookup_index(cls, bytes, length)) != i;
+    }
+  }
+  CHECK(missed == 0, "%d signatures not found through tables built from seed bases", missed);
+
+  macl_sig_config(8, 1024, 2048, 1024);
+  for (int cls = 0; cls < MACL_SIG_CLASSES; cls++) {
+    CHECK(macl_sig_build_seed_base_of(cls) == 0, "class %d seed base kept over a configuration",
+          cls);
+  }
+}
+
 /* The index check finds tables that are wrong */
 static void test_check_faults(void) {
   macl_sig_table_t table;
@@ -744,6 +782,7 @@ int main(void) {
   test_set_rules();
   test_table_words();
   test_retry();
+  test_seed_base();
   test_check_faults();
   test_builds(8, 1024, 2048, 1024);
   test_builds(2, 4, 4, 4);

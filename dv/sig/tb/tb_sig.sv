@@ -32,6 +32,14 @@ module tb_sig;
     fail($sformatf("watchdog after %0d cycles", watchdog_cycles));
   end
 
+  // Stops a test that has already failed
+  task automatic error_limit();
+    forever begin
+      repeat (64) @(posedge clk_i);
+      if (errors() >= 40) fail($sformatf("%0d errors", errors()));
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Design
   // --------------------------------------------------------------------------
@@ -225,6 +233,7 @@ module tb_sig;
     fork
       drv.run();
       mon.run();
+      error_limit();
     join_none
     repeat (4) @(posedge clk_i);
     #4 tb_if.rst_ni = 1'b1;
@@ -236,12 +245,27 @@ module tb_sig;
 
   // Waits for every offered beat and every expected event, then watches the
   // port for extra events
+  // A wrong design can leave expected events that never come. Once every
+  // beat is in, 20,000 cycles without an event end the test early, because
+  // the whole limit takes longer than the test runner waits.
   task automatic drain(longint limit = 2000000);
+    int     checked;
+    longint quiet;
+
+    checked = sb.checked;
+    quiet   = 0;
     for (longint i = 0; i < limit; i++) begin
       @(posedge clk_i);
       if (drv.idle() && !drv.presenting && sb.outstanding() == 0) begin
         repeat (48) @(posedge clk_i);
         return;
+      end
+      if (sb.checked != checked || !drv.idle() || drv.presenting) begin
+        checked = sb.checked;
+        quiet   = 0;
+      end else if (++quiet == 20000) begin
+        fail($sformatf("drain: no event for %0d cycles, %0d events missing", quiet, sb.outstanding()
+             ));
       end
     end
     fail($sformatf("drain: %0d events missing, %0d packets waiting", sb.outstanding(), drv.q.size()
@@ -306,23 +330,33 @@ module tb_sig;
     end
   endtask
 
-  // The builder starts its seed sequence at 0, the reset value of SEEDn. A
-  // short pilot search per bucket makes it move on to nonzero seeds, so the
-  // seed registers take part; the full search is the fallback.
+  // Each build starts every class from its own nonzero seed, drawn from the
+  // test seed and the number of builds so far, so that both seed words differ
+  // from their reset value of 0.
+  int unsigned builds;
+
+  function automatic bit [63:0] seed_base(int cls);
+    macl_sig_rng draw;
+    bit [63:0] value;
+
+    draw  = new({32'(seed), 16'(builds), 16'(cls)});
+    value = draw.next64();
+    if (value[31:0] == 0) value[31:0] = 32'h1;
+    if (value[63:32] == 0) value[63:32] = 32'h1;
+    return value;
+  endfunction
+
   task automatic build_tables();
     int result;
 
-    macl_sig_build_pilot_limit(3072);
+    for (int c = 0; c < NUM_CLASSES; c++) macl_sig_build_seed_base(c, seed_base(c));
+    builds++;
     result = macl_sig_build_all();
-    macl_sig_build_pilot_limit(65536);
-    if (result != 0) begin
-      $display("[%s] no build with 3,072 pilots per bucket, built with all 65,536", test_name);
-      result = macl_sig_build_all();
-    end
     check(result == 0, "table build failed");
     for (int c = 0; c < NUM_CLASSES; c++) begin
       $display("[%s] class %0d: %0d signatures, seed %h after %0d tries", test_name, c,
                macl_sig_table_count(c), macl_sig_table_seed(c), macl_sig_build_seeds(c));
+      check(macl_sig_table_seed(c) != 0, $sformatf("class %0d built with seed 0", c));
     end
   endtask
 
@@ -399,12 +433,14 @@ module tb_sig;
   // --------------------------------------------------------------------------
   // Traffic
   // --------------------------------------------------------------------------
-  // Alphabets: 0 any byte, 1 ASCII digits, 2 a few bytes only, 3 printable
+  // Alphabets: 0 any byte, 1 ASCII digits, 2 three letters, 3 printable, 4 two
+  // letters
   function automatic byte unsigned rand_byte(int alphabet);
     case (alphabet)
       1: return 8'h30 + 8'(rng.below(10));
       2: return 8'h61 + 8'(rng.below(3));
       3: return 8'h20 + 8'(rng.below(95));
+      4: return 8'h61 + 8'(rng.below(2));
       default: return 8'(rng.next32());
     endcase
   endfunction
@@ -1290,8 +1326,8 @@ module tb_sig;
           regs.read(REG_ID, data, 1);
           if (axi.ar_edge != leave + 2) begin
             port_errors++;
-            $display("[%0t] RESET ERROR: read accepted at edge %0d, ready rises at %0d",
-                     $time, axi.ar_edge, leave + 2);
+            $display("[%0t] RESET ERROR: read accepted at edge %0d, ready rises at %0d", $time,
+                     axi.ar_edge, leave + 2);
           end
         end
         default: begin
@@ -1483,6 +1519,241 @@ module tb_sig;
     check(sb.oversize == 1, "oversize end event");
   endtask
 
+  // Sets below capacity, so the index scales by each class's own count
+  task automatic test_partial_sets();
+    int sizes[3][NUM_CLASSES] = '{'{1000, 3, 517}, '{1, 2047, 9}, '{777, 130, 1023}};
+
+    for (int round = 0; round < 3; round++) begin
+      macl_sig_set_clear();
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        check(macl_sig_set_generate(
+              KIND_RANDOM, c, sizes[round][c], 64'(seed) * 1000 + 10 * round + c
+              ) == sizes[round][c], $sformatf("partial set of class %0d", c));
+      end
+      build_tables();
+      load_tables(round == 1);
+      mon.ready_percent = 85;
+      drv.inner_idle_percent = 5;
+      for (int i = 0; i < 150; i++) begin
+        send(random_packet(1, 300, rng.range(1, 12), rng.below(4)));
+      end
+      drain();
+      stop_matcher();
+      readback_sample(4);
+    end
+    check(sb.match_count >= 1000, $sformatf("only %0d matches", sb.match_count));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Tables that hold no built set
+  // --------------------------------------------------------------------------
+  // Random seeds, pilots and entries below random counts. Entries are mostly
+  // made of two letters, so that two-letter payload finds some of them.
+  task automatic load_garbage(int round);
+    bit          [31:0] words    [          9];
+    bit          [63:0] s;
+    int                 n        [NUM_CLASSES];
+    int unsigned        length;
+    bit          [15:0] id;
+    bit          [15:0] id_step;
+    bit          [15:0] id_start;
+    bit                 letters;
+
+    check(regs.state == regs.STATE_STOPPED, "load_garbage: matcher not stopped");
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      case (rng.below(
+          4
+      ))
+        0: n[c] = CAPACITY[c];
+        1: n[c] = rng.range(1, 8);
+        default: n[c] = rng.range(1, CAPACITY[c]);
+      endcase
+      if (round == 2 && c == 1) n[c] = 0;
+      s = rng.next64();
+      regs.write(seed_addr(c, 0), s[31:0]);
+      regs.write(seed_addr(c, 1), s[63:32]);
+      for (int b = 0; b < CAPACITY[c] / 4; b++) regs.write_pilot(c, b, 16'(rng.next32()));
+
+      // an odd step makes the IDs of a class distinct
+      id_step  = 16'(rng.next32()) | 16'h1;
+      id_start = 16'(rng.next32());
+      sb.loose_entry[c].delete();
+      for (int i = 0; i < n[c]; i++) begin
+        length  = rng.range(MIN_LEN[c], MAX_LEN[c]);
+        letters = rng.chance(85);
+        id      = id_start + 16'(i) * id_step;
+        for (int p = 0; p < 32; p++) begin
+          words[p/4][8*(p%4)+:8] = (p < length && letters) ? rand_byte(4) : 8'(rng.next32());
+        end
+        words[8] = {10'h0, 6'(length), id};
+        regs.write_entry(c, i, words);
+        sb.loose_entry[c][int'(id)] = regs.entry_table[c][i];
+      end
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      regs.write(count_addr(c), n[c]);
+      sb.loose_count[c] = n[c];
+    end
+    $display("[%s] round %0d: random tables with counts %0d, %0d, %0d", test_name, round, n[0],
+             n[1], n[2]);
+  endtask
+
+  function automatic macl_sig_packet garbage_packet();
+    byte unsigned                    bytes[$];
+    macl_sig_packet                  p;
+    int                              b;
+    logic           [BEAT_BYTES-1:0] keep;
+
+    fill_random(bytes, rng.chance(10) ? rng.range(0, 9) : rng.range(1, 400), rng.chance(70
+                ) ? 4 : rng.chance(50) ? 2 : 0);
+    p = make_packet(bytes, rng.chance(25));
+    if (rng.chance(15)) begin
+      b = rng.below(p.beats());
+      if (b < p.beats() - 1) begin
+        do keep = BEAT_BYTES'(rng.next32()); while (keep == '1);
+      end else begin
+        do keep = BEAT_BYTES'(rng.next32()); while (contiguous(keep));
+      end
+      p.keep[b] = keep;
+    end
+    for (int k = 1; k < p.beats(); k++) p.gap[k] = rng.chance(10) ? rng.range(1, 5) : 0;
+    return p;
+  endfunction
+
+  // Framing, order and timing of events from tables that hold no built set
+  task automatic test_garbage_tables();
+    byte unsigned bytes[$];
+
+    macl_sig_set_clear();
+    sb.loose = 1;
+    for (int round = 0; round < 3; round++) begin
+      load_garbage(round);
+      enable_matcher();
+      mon.ready_percent = (round == 1) ? 50 : 100;
+      mon.stall_percent = (round == 1) ? 3 : 0;
+      drv.outer_gap_max = (round == 0) ? 0 : 4;
+      for (int i = 0; i < 200; i++) send(garbage_packet());
+      if (round == 2) begin
+        fill_random(bytes, 65600, 4);
+        send(make_packet(bytes));
+        send(garbage_packet());
+      end
+      drain();
+      stop_matcher();
+    end
+    $display("[%s] %0d match events, each naming an entry found in the payload", test_name,
+             sb.loose_checked_matches);
+    check(sb.loose_checked_matches >= 500, $sformatf("only %0d matches", sb.loose_checked_matches));
+    check(
+        sb.latency_checked >= 500 && sb.latency_min == SPEC_LATENCY &&
+          sb.latency_max == SPEC_LATENCY,
+        "latency not fixed");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Rise of STATUS.STOPPED
+  // --------------------------------------------------------------------------
+  // The last event waits at the port with ENABLE clear, is handed over at a
+  // chosen edge, and one read samples STATUS or ERR_STATUS near that edge.
+  // The sticky FRAMING bit of that end event is set at its handshake, which
+  // irq_o confirms at the pins, so it marks the first cycle in which STOPPED
+  // may show 1. Both registers go through the one read path, so a read
+  // started k edges after the handshake sees STOPPED only where it also sees
+  // FRAMING.
+  task automatic stopped_trial(bit [11:0] addr, int unsigned read_wait, output int k,
+                               output bit value);
+    macl_sig_packet        p;
+    bit             [31:0] data;
+    bit             [ 1:0] resp;
+    longint                handover;
+
+    regs.write(REG_ERR_STATUS, 32'h1);
+    mon.hold_low = 1;
+    enable_matcher();
+    p = make_packet('{8'h01, 8'h02, 8'h03});
+    p.keep[0] = 8'h05;
+    send(p);
+    while (tb_if.evt_valid_o !== 1'b1) @(negedge clk_i);
+    @(posedge clk_i);
+    regs.write(REG_CTRL, 32'h0);
+    drv.check_closed = 1;
+    wait_cycles(4);
+    check(tb_if.evt_valid_o === 1'b1 && sb.outstanding() == 1, "end event not waiting");
+    fork
+      begin
+        repeat (3) @(negedge clk_i);
+        mon.force_ready = 1;
+      end
+      begin
+        repeat (read_wait) @(posedge clk_i);
+        axi.read(addr, data, resp, 1);
+      end
+    join
+    while (sb.outstanding() > 0) @(posedge clk_i);
+    handover = sb.last_handover;
+    k = int'(longint'(axi.ar_edge) - handover);
+    value = data[0];
+    check(resp == RESP_OKAY, "read refused");
+    wait_cycles(4);
+    if (tb_if.irq_o !== 1'b1 || irq_rise_edge != handover + 2) begin
+      port_errors++;
+      $display(
+          "[%0t] IRQ ERROR: FRAMING end event handed over at edge %0d, irq_o rose at %0d, expected %0d",
+          $time, handover, irq_rise_edge, handover + 2);
+    end
+    mon.hold_low = 0;
+    regs.stop();
+  endtask
+
+  task automatic test_stopped_rise();
+    int k;
+    bit value;
+    int first_stopped;
+    int first_framing;
+    int last_clear_stopped;
+    int last_clear_framing;
+
+    load_random_full();
+    random_traffic(20, 1, 200);
+    drain();
+    stop_matcher();
+    regs.write(REG_IRQ_ENABLE, 32'h1);
+    first_stopped = 1000;
+    first_framing = 1000;
+    last_clear_stopped = -1000;
+    last_clear_framing = -1000;
+    for (int unsigned w = 0; w <= 9; w++) begin
+      stopped_trial(REG_STATUS, w, k, value);
+      $display("[%s] STATUS read taken %0d edges after the handshake: STOPPED %0b", test_name, k,
+               value);
+      if (value && k < first_stopped) first_stopped = k;
+      if (!value && k > last_clear_stopped) last_clear_stopped = k;
+      stopped_trial(REG_ERR_STATUS, w, k, value);
+      $display("[%s] ERR_STATUS read taken %0d edges after the handshake: FRAMING %0b", test_name,
+               k, value);
+      if (value && k < first_framing) first_framing = k;
+      if (!value && k > last_clear_framing) last_clear_framing = k;
+    end
+    $display(
+        "[%s] STOPPED first seen by a read %0d edges after the last handshake, FRAMING by one %0d edges after it",
+        test_name, first_stopped, first_framing);
+    check(
+        first_stopped < 1000 && first_framing < 1000 && last_clear_stopped > -1000 &&
+          last_clear_framing > -1000,
+        "the reads did not bracket both rises");
+    check(last_clear_stopped < first_stopped && last_clear_framing < first_framing,
+          "a register read 1 and later 0");
+    check(first_stopped >= first_framing, $sformatf(
+          "STATUS.STOPPED rose %0d cycles before the cycle after the last event left",
+          first_framing - first_stopped
+          ));
+    $display("[%s] STOPPED rises %0d cycles after the earliest cycle that the specification allows",
+             test_name, first_stopped - first_framing);
+    enable_matcher();
+    random_traffic(20, 1, 200);
+    drain();
+  endtask
+
   // --------------------------------------------------------------------------
   // Dispatcher
   // --------------------------------------------------------------------------
@@ -1517,6 +1788,9 @@ module tb_sig;
       "records":            test_records();
       "slack_burst":        test_slack_burst();
       "count_saturation":   test_count_saturation();
+      "garbage_tables":     test_garbage_tables();
+      "partial_sets":       test_partial_sets();
+      "stopped_rise":       test_stopped_rise();
       default:              fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -318,3 +318,26 @@ CI and be reported as a known failure. That list is empty.
   leaves before the B response of the write it races (BREADY held low),
   because the outcome after that write is not known yet. The update
   scoreboard checks those results against the visibility window instead.
+- The signature matcher has not been laid out, and `make netlist` has not
+  run on it. Its shipped build has 560,803 cells, far past the 40,000 up to
+  which the flow lays out a block whole, and a layout build at reduced
+  capacities with unit layouts was not made. The classifier's stride bank
+  layout had the machine to itself meanwhile.
+- The matcher is larger than it needs to be. The 384 AES S-boxes of the hash
+  are lookup tables of about 570 cells each (218,112 cells, 39 % of the
+  block), where a composite-field S-box would take a fraction of that. The
+  flip-flop pilot tables of classes 0 and 2 need 16 read ports of 256 words
+  (about 66,000 multiplexers), and the record store of 32 records of 459 bits
+  is in flip-flops.
+- The matcher's hold at BC before placement fails by -42.3 ps on 8,851
+  endpoints with ideal clocks, the same case as the classifier's, left to
+  hold repair after clock tree synthesis.
+- The matcher's proof covers the event flow of the front end and the events
+  unit only. The lookup path (hash, index, verify) and the register block are
+  checked in simulation against the model, not proved.
+- The 1,024-deep entry tables fill half of each 2,048-word macro, so the
+  matcher's 120 macros hold 9.6 Mbit for 5.2 Mbit of tables.
+- The matcher's top-level bench repeats about 40 lines of the classifier
+  bench's AXI4-Lite master and interface, and the index and verify unit
+  benches share their table-port driver. They were not merged into a common
+  verification library.

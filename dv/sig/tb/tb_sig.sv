@@ -1744,7 +1744,7 @@ module tb_sig;
     check(last_clear_stopped < first_stopped && last_clear_framing < first_framing,
           "a register read 1 and later 0");
     check(first_stopped >= first_framing, $sformatf(
-          "STATUS.STOPPED rose %0d cycles before the cycle after the last event left",
+          "STATUS.STOPPED seen by reads %0d edges earlier than the cycle after the last event left",
           first_framing - first_stopped
           ));
     $display("[%s] STOPPED rises %0d cycles after the earliest cycle that the specification allows",

@@ -66,6 +66,10 @@ def file_candidates(path, first=1, last=None):
             continue
         if re.match(r"(logic|input|output|parameter|localparam|typedef|import)\b", stripped):
             continue
+        # A loop bound of a generate block changes the hardware's shape, so
+        # its faults do not elaborate
+        if re.match(r"for \(genvar\b", stripped):
+            continue
         if number < first or (last is not None and number > last):
             continue
         if mutate(text) is not None:

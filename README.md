@@ -169,7 +169,7 @@ synthesis. Slacks are the worst of each check after routing, in ps.
 | macl_match_reduce | 9,845 | none | +151.8 | +10.7 | +75.4 | +300.9 | 15,057, 0 | 0 | passed |
 | macl_resolver | 6,298 | 1 fakeram7_2048x39 | +41.2 | +20.3 | +118.0 | +252.6 | 8,394, 0 | 0 | passed |
 | macl_update_engine | 11,597 | none | +96.1 | +9.7 | +61.6 | +278.7 | 18,354, 0 | 0 | passed |
-| macl_csr | 11,170 | none | -1.6 | +16.5 | +85.4 | +182.3 | 18,047, 0 | 0 | failed (one endpoint) |
+| macl_csr | 11,737 | none | +6.2 | +17.5 | +85.3 | +184.9 | 18,572, 0 | 0 | passed |
 
 ## Signature matcher
 

@@ -82,13 +82,18 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 # ----------------------------------------------------------------------------
 # Global routing of the whole layout build at 40 % needed many extra
-# iterations to clear overflow, so it and the two units that carry the
-# table read buses get a larger core. The register block has more ports
+# iterations to clear overflow, so it and the reduction, which receives the
+# table read buses, get a larger core. The register block has more ports
 # than a core at 40 % has pin positions on its edge, and the action memory
-# macro is 167 um tall, so those units get a larger or a taller core.
+# macro is 167 um tall, so those units get a larger or a taller core. The
+# stride bank gets a die sized for its macro array (stride_bank_macros.tcl).
 ifeq ($(SIZE)-$(DESIGN_NAME),layout-macl_top)
 export CORE_UTILIZATION    = 30
-else ifneq ($(filter macl_stride_bank macl_match_reduce,$(DESIGN_NAME)),)
+else ifeq ($(DESIGN_NAME),macl_stride_bank)
+export DIE_AREA            = 0 0 193.104 174.42
+export CORE_AREA           = 1.08 1.08 192.024 173.34
+export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/stride_bank_macros.tcl
+else ifeq ($(DESIGN_NAME),macl_match_reduce)
 export CORE_UTILIZATION    = 30
 else ifeq ($(DESIGN_NAME),macl_csr)
 export CORE_UTILIZATION    = 15
@@ -113,8 +118,20 @@ export PRE_CTS_TCL         = $(PROJECT_ROOT)/syn/cts_io.tcl
 # clock pins about 500 ps behind the registers at BC, and the hold buffers
 # that this needed at the macro inputs could not be placed. One macro per
 # cluster crashes the clock tree tool.
+#
+# The stride bank's macros face each other across the channels of their
+# array, so one leaf buffer serves the four clock pins of a facing pair.
+# Its macro tree is not delayed to the register latency, because every
+# macro input comes from a register and every read data bit leaves through
+# a port timed from the register clock, and an early macro clock helps both.
+ifeq ($(DESIGN_NAME),macl_stride_bank)
+export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets \
+                             -macro_clustering_size 4 -macro_clustering_max_diameter 30 \
+                             -no_insertion_delay
+else
 export CTS_ARGS            = -sink_clustering_enable -repair_clock_nets \
                              -macro_clustering_size 2 -macro_clustering_max_diameter 60
+endif
 
 # Hold is repaired with 20 ps to spare, because the parasitics of detailed
 # routing take up to about 10 ps from short paths at BC after the repair at

@@ -181,7 +181,8 @@ Sections refer to the interface specification.
                                                             engine_med:probe_share
    38   Doorbell and a staging write              11        upd:random_gaps, upd:commit_shadow,       DoorbellAfterStaging_C,
                                                             upd:staging_race                          StagingAfterDoorbell_C
-   39   Shadow-bound write and Commit checkers    11        upd:commit_shadow                         ShadowAfterCommit_C, CommitAfterShadow_C
+   39   Shadow-bound write and Commit checkers    11        upd:commit_shadow,                        ShadowAfterCommit_C, CommitAfterShadow_C
+                                                            upd:shadow_after_b, top:shadow_after_b
    40   Read rule and a later command on its      11        upd:read_supersede,                       ReadThenSameRow_C
         index                                               engine:read_supersede
    41   Two commands on one index                 11        upd:delete_action, engine:del_wa,         WriteAfterWrite_C, DeleteAfterWrite_C,

@@ -393,3 +393,46 @@ macro inputs could not be placed beside the tables. Every layout therefore
 clusters at most two macros within 60 um, and it allows the hold buffer
 cells HB1xp67 to HB4xp67, which the platform otherwise excludes with every
 fractional-drive cell.
+
+9.5 Stride bank floorplan
+-------------------------
+
+The stride bank is laid out on a fixed die of 193 x 174 um, and
+``syn/stride_bank_macros.tcl`` places its 32 macros as a regular array in
+the middle of the core. Each slice of 64 rules takes a pair of macro columns
+that face each other across a 22 um channel, the left column mirrored so
+that the pins of both columns are on the channel side. Table t sits in row
+t mod 4, in the left column for tables 0 to 3 and in the right column for
+tables 4 to 7. The address register of a table therefore drives one row of
+the array, and the write-mask registers of a slice drive one pair. The
+channel holds those registers, the leaf buffers of the macro clock tree and
+the hold buffers of the macro inputs. Neighbouring pairs abut back to back,
+because those edges carry no pins, and 18 um of rows on each side and 30 um
+above and below the array are left for the other registers and the port
+buffers.
+
+Table 9 gives the clock tree settings of the stride bank, which differ from
+those of Section 9.4.
+
+.. table:: Table 9. Stride bank clock tree settings
+
+   ===================================  =======  ==========================================
+   Setting                              Value    Reason
+   ===================================  =======  ==========================================
+   -macro_clustering_size               4        The clock pins of two facing macros
+   -macro_clustering_max_diameter       30 um    One leaf buffer per macro pair, inside
+                                                 its channel
+   -no_insertion_delay                  set      The macro tree is not delayed to the
+                                                 mean register latency
+   ===================================  =======  ==========================================
+
+The macro clock may lead the register clock. Every macro input comes from a
+register of the bank, so an early macro clock adds hold margin at the
+macros, and every read data bit goes straight to a port whose budget counts
+from the register clock, so it also adds setup margin there. The write and
+address paths into the macros have most of a period to spare.
+
+In the layout run of ``make pnr`` the macro clock pins were reached 304 to
+537 ps after the clock port at WC and the registers 304 to 695 ps. Hold
+repair added 823 buffers after clock tree synthesis and 98 after global
+routing, most of them in the channels.

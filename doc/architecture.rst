@@ -435,4 +435,4 @@ address paths into the macros have most of a period to spare.
 In the layout run of ``make pnr`` the macro clock pins were reached 304 to
 537 ps after the clock port at WC and the registers 304 to 695 ps. Hold
 repair added 823 buffers after clock tree synthesis and 98 after global
-routing, most of them in the channels.
+routing.

@@ -15,8 +15,8 @@ Architecture for High-Performance Packet Classification" (Sections 3 and 4),
 in its parallel low-latency arrangement.
 
 Every feature of the interface specification is built and tested at the
-top level. Release 1.0 waits for `make pnr`: five of the seven units pass
-their layout, and the stride bank and the register block have not (Known
+top level. Release 1.0 waits for `make pnr`: six of the seven units pass
+their layout, and the stride bank misses hold at BC by 7.2 ps (Known
 issues). The figures below name the make target that measured each.
 
 ## Block diagram
@@ -125,7 +125,7 @@ row says otherwise.
 | Standard cells and macros, shipped build | none | 219,686 cells (29,973 um2), 2,688 fakeregfile_64x64 and 2 fakeram7_2048x39 (635,981 um2) | make synth |
 | Setup at WC / hold at BC before placement, whole top at the layout size | 0 ps or more | +619.7 ps / -31.6 ps on 7,808 endpoints (left to hold repair after clock tree synthesis) | make synth SIZE=layout |
 | Whole top at the layout size, cells and macros | none | 64,741 cells (9,214 um2), 64 fakeregfile_64x64, 1 fakeram7_2048x39 | make synth SIZE=layout |
-| Layout of every unit: routed nets, router DRC, setup at WC and hold at BC after routing, 533 MHz | every net routed, no DRC violation, 0 ps or more | 5 of 7 units passed (table below); the stride bank and the register block did not (Known issues) | make pnr |
+| Layout of every unit: routed nets, router DRC, setup at WC and hold at BC after routing, 533 MHz | every net routed, no DRC violation, 0 ps or more | 6 of 7 units passed (table below); the stride bank did not (Known issues) | make pnr |
 | Gate-level reset from X, synthesized layout netlist | every control output known | passed, key_ready_o high 4 cycles after reset | make netlist (netlist-reset) |
 | Gate-level update test, synthesized layout netlist | passes | passed: 3,601 results checked against the model with latency 16, each key type hitting each bank in each mode (456 to 1,266 hits), a rule rewritten with a new action and deleted (524 action checks), 34 doorbells with W to B in 2 to 6 cycles | make netlist (netlist-update) |
 | CI wall time | about half an hour | 42 minutes (2,527 s: lint 283 s, elab 141 s, test 1,291 s, mutants 809 s, with the proofs beside them) on 8 cores shared with four layout runs | .ci/run |
@@ -165,7 +165,7 @@ synthesis. Slacks are the worst of each check after routing, in ps.
 |------|------:|--------|------:|------:|------:|------:|------|------:|--------|
 | macl_key_frontend (shipped strides) | 6,117 | none | +6.1 | +13.9 | +84.6 | +201.7 | 8,537, 0 | 0 | passed |
 | macl_range_bank | 11,607 | none | +9.7 | +15.5 | +68.7 | +178.2 | 17,133, 0 | 0 | passed |
-| macl_stride_bank | 1,652 | 32 fakeregfile_64x64 | -102.5 after global routing | not repaired after global routing | - | - | not routed | - | failed |
+| macl_stride_bank | 1,652 | 32 fakeregfile_64x64 | +153.0 | -7.2 | +23.5 | +313.4 | 7,955, 0 | 0 | failed |
 | macl_match_reduce | 9,845 | none | +151.8 | +10.7 | +75.4 | +300.9 | 15,057, 0 | 0 | passed |
 | macl_resolver | 6,298 | 1 fakeram7_2048x39 | +41.2 | +20.3 | +118.0 | +252.6 | 8,394, 0 | 0 | passed |
 | macl_update_engine | 11,597 | none | +96.1 | +9.7 | +61.6 | +278.7 | 18,354, 0 | 0 | passed |
@@ -270,21 +270,18 @@ reason. No feature is missing, and no fault is known that corrupts data or
 hangs the block. A test listed in `dv/known_failures.txt` would still run in
 CI and be reported as a known failure. That list is empty.
 
-- `make pnr` has not passed, so release 1.0 is not declared. Five of seven
-  units pass. The stride bank failed twice: both runs were killed for memory
-  in detailed routing (9.3 GB peak while other layouts shared the 24 GB of
-  the machine). Clock tree synthesis had met setup and hold, but after global
-  routing setup at WC was -102.5 ps (TNS -1,188 ps) at the table read data,
-  because the leaf wire of the macro clock tree to one table grew to 282 ps,
-  and 868 hold endpoints were not repaired within the margin. The macro clock
-  tree of that unit needs rework. The register block failed twice on one
-  through path, from the AXI write address to the shadow bound write (the
-  merge of a strobed write, about 730 ps in a core made large for its 3,548
-  pins). The first run missed setup at WC by 19.9 ps. With that net moved to
-  0.75 of the period (architecture specification, Section 9.2), the second
-  run was routed with no DRC violation and met hold, but missed setup at WC by
-  1.6 ps on one endpoint. Registering the shadow bound write would remove the
-  through path.
+- `make pnr` has not passed, so release 1.0 is not declared. Six of seven
+  units pass. The stride bank now places its macros as an array of facing
+  column pairs with the clock settings of the architecture specification
+  (Section 9.5). Its run was routed with no DRC violation and met setup at
+  both corners and hold at WC, but hold at BC missed by 7.2 ps (TNS
+  -19.2 ps) on three write-mask pins of one macro. Hold had been repaired
+  with 20 ps to spare after global routing, and the parasitics of detailed
+  routing took up to about 27 ps from those paths. A larger repair margin
+  for that unit, as the resolver has, should close it but has not been run.
+  The earlier runs of the stride bank were killed for memory in detailed
+  routing while other layouts shared the machine. Run alone, its detailed
+  routing peaked at 11.2 GB.
 - The layout is made unit by unit, because the whole top has 64,741 cells
   at the layout size, past the 40,000 up to which the flow lays out a block
   whole. The wires between units, the reset net from the synchronizer and

@@ -136,8 +136,9 @@ endif
 # Hold is repaired with 20 ps to spare, because the parasitics of detailed
 # routing take up to about 10 ps from short paths at BC after the repair at
 # global routing. At the address pins of the action memory they took up to
-# 32 ps, so the resolver gets 50 ps.
-ifeq ($(DESIGN_NAME),macl_resolver)
+# 32 ps, so the resolver gets 50 ps. At the write-mask pins of the stride
+# bank's macros they took up to 27 ps, so it gets 50 ps too.
+ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),macl_resolver macl_stride_bank))
 export HOLD_SLACK_MARGIN   = 50
 else
 export HOLD_SLACK_MARGIN   = 20

@@ -120,11 +120,11 @@ row says otherwise.
 | Order, latency and progress proofs, formal size | complete | order, progress of intake and progress of the engine proved by k-induction (k = 18); 12 of the 14 proof files passed in the final `.ci/run`, and the other two failed there only because two work folders shared a name; after the rename both pass with `sby -f` | make formal |
 | Update atomicity proof, formal size | depth 90 or induction | complete by k-induction, two proofs: the whole committed rule set (doorbell k=6, state k=2, lookup k=15) and one rule at a time (k=4 to 16); cover points of review findings 4 and 10 reached; bounded port-level proof at depth 26 kept | make formal |
 | Mutants | every row killed, equivalent or waived (at most two) | 41 rows: 36 killed, 3 proved equivalent by eqy (m26, m27, m36), 2 waived (m30, m38), 808 s | make mutants |
-| Setup at WC, 533 MHz, before placement, shipped build | 0 ps or more | +585.3 ps, no violating endpoint, worst path from the engine queue head to key_ready_o (13 cells) | make synth |
+| Setup at WC, 533 MHz, before placement, shipped build | 0 ps or more | +587.8 ps, no violating endpoint, worst path from the engine queue head to key_ready_o (13 cells) | make synth |
 | Hold at BC before placement, shipped build | 0 ps or more | -25.4 ps on 2,981 endpoints with ideal clocks, left to hold repair after clock tree synthesis | make synth |
-| Standard cells and macros, shipped build | none | 219,686 cells (29,973 um2), 2,688 fakeregfile_64x64 and 2 fakeram7_2048x39 (635,981 um2) | make synth |
-| Setup at WC / hold at BC before placement, whole top at the layout size | 0 ps or more | +619.7 ps / -31.6 ps on 7,808 endpoints (left to hold repair after clock tree synthesis) | make synth SIZE=layout |
-| Whole top at the layout size, cells and macros | none | 64,741 cells (9,214 um2), 64 fakeregfile_64x64, 1 fakeram7_2048x39 | make synth SIZE=layout |
+| Standard cells and macros, shipped build | none | 220,410 cells (30,032 um2), 2,688 fakeregfile_64x64 and 2 fakeram7_2048x39 (635,981 um2) | make synth |
+| Setup at WC / hold at BC before placement, whole top at the layout size | 0 ps or more | +766.2 ps / -31.6 ps on 7,794 endpoints (left to hold repair after clock tree synthesis) | make synth SIZE=layout |
+| Whole top at the layout size, cells and macros | none | 64,823 cells, 64 fakeregfile_64x64, 1 fakeram7_2048x39 | make synth SIZE=layout |
 | Layout of every unit: routed nets, router DRC, setup at WC and hold at BC after routing, 533 MHz | every net routed, no DRC violation, 0 ps or more | 6 of 7 units passed (table below); the stride bank did not (Known issues) | make pnr |
 | Gate-level reset from X, synthesized layout netlist | every control output known | passed, key_ready_o high 4 cycles after reset | make netlist (netlist-reset) |
 | Gate-level update test, synthesized layout netlist | passes | passed: 3,601 results checked against the model with latency 16, each key type hitting each bank in each mode (456 to 1,266 hits), a rule rewritten with a new action and deleted (524 action checks), 34 doorbells with W to B in 2 to 6 cycles | make netlist (netlist-update) |
@@ -137,10 +137,10 @@ without wires and covers data pins of flops and macros and every output.
 
 | Stage boundary | Worst path | Slack (ps) | Cells |
 |----------------|------------|-----------:|------:|
-| Inputs to K0 | engine queue head to the K0 key register enable | +981 | 16 |
+| Inputs to K0 | engine queue head to the K0 key register enable | +983 | 16 |
 | K0 to K1 | key valid register to the K1 key register enable | +1,483 | 5 |
-| K1 to K2 | K1 source port to the checker hit registers | +1,336 | 9 |
-| K2 to K3 | engine queue head to the K3 action operation register | +907 | 16 |
+| K1 to K2 | K1 source port to the checker hit registers | +1,301 | 10 |
+| K2 to K3 | engine queue head to the K3 action operation register | +910 | 16 |
 | K3 to T0 | bank write-mask register hold | +815 | 1 |
 | T0 to T1 | write-mask register to the register-file macros | +1,008 | 0 |
 | T1 to R1 | macro read data to the slice AND | +1,390 | 4 |
@@ -151,11 +151,11 @@ without wires and covers data pins of flops and macros and every output.
 | A1 to A2 | action index to the action read register | +1,297 | 9 |
 | A2 to O | res_ready_i to the result buffer read pointer | +980 | 7 |
 | Context delay lines | K3 context to the R1 delay line | +1,430 | 1 |
-| Key front end | engine queue head to the credit counter | +979 | 16 |
-| Update engine | queue head to the readback stride counter | +773 | 20 |
-| Register block | AXI read address to read data | +767 | 11 |
-| Range bank | AXI write address to the shadow bounds | +649 | 13 |
-| Outputs | engine queue head to key_ready_o | +585 | 13 |
+| Key front end | engine queue head to the credit counter | +982 | 16 |
+| Update engine | queue head to the readback stride counter | +776 | 20 |
+| Register block | AXI read address to read data | +769 | 12 |
+| Range bank | register block command index to the active bounds | +1,091 | 15 |
+| Outputs | engine queue head to key_ready_o | +588 | 13 |
 
 The layout of each unit from `make pnr` is given below (`syn/check_pnr.py`
 over the sign-off reports `6_signoff.rpt`). Cells are counted after

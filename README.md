@@ -113,13 +113,13 @@ row says otherwise.
 | Doorbell to commit (W to B handshake, four doorbells back to back) | within 300 cycles | 2 to 6 cycles in IPv4 and IPv6 banks; the fourth write-back ends 972 to 974 cycles after its doorbell | make test (upd:burst4) |
 | Write-back of one entry after it reaches the head of the queue, saturating keys, readback sharing slots | at most 275 cycles (Write rule) and 35 cycles (other commands), interface specification Section 8.3 | 272 cycles for 30 Write rules, 32 cycles for 6 other commands; a full queue of four Write rules empty 1,090 cycles after its last doorbell (bound 1,100) | make test (upd:queue_drain) |
 | QUEUE_FULL refusal with software retrying at once | at most 275 cycles plus one retry | 267 cycles from the first refused W to the accepted W (89 refusals), retries 3 cycles apart | make test (upd:queue_drain) |
-| Tests | every test passes | 158 on the CI test list: 156 passed in the final `.ci/run`; top_macro:key_types:33 and top_macro:index_edges:34 failed there on a checker fault (the per-rule atomicity checker read RAM arrays that the macro models replace), fixed, and both pass on the fixed tree; 0 known failures | make test |
-| Line coverage of `rtl/` | 90 % per unit | 100 % in every unit (889 of 889 lines) after the exclusions, on the data of that run with the two tests rerun | make coverage |
-| Branch coverage of `rtl/` | 90 % per unit | 100 % in every unit (276 of 276 branches), same run | make coverage |
-| Cover bins of the test plan | every bin hit | 160 of 160, same run, the five window-edge bins included | make coverage |
-| Order, latency and progress proofs, formal size | complete | order, progress of intake and progress of the engine proved by k-induction (k = 18); 12 of the 14 proof files passed in the final `.ci/run`, and the other two failed there only because two work folders shared a name; after the rename both pass with `sby -f` | make formal |
+| Tests | every test passes | 245 on the CI test list of both blocks (160 of the classifier, 85 of the signature matcher), all passed in the final `.ci/run`; 0 known failures | make test |
+| Line coverage of `rtl/` | 90 % per unit | 100 % in every unit (898 of 898 lines) after the exclusions, final `.ci/run` | make coverage |
+| Branch coverage of `rtl/` | 90 % per unit | 100 % in every unit (280 of 280 branches), same run | make coverage |
+| Cover bins of the test plan | every bin hit | 160 of 160, same run | make coverage |
+| Order, latency and progress proofs, formal size | complete | order, progress of intake and progress of the engine proved by k-induction (k = 18); every proof file of both blocks (16) passed in the final `.ci/run` | make formal |
 | Update atomicity proof, formal size | depth 90 or induction | complete by k-induction, two proofs: the whole committed rule set (doorbell k=6, state k=2, lookup k=15) and one rule at a time (k=4 to 16); cover points of review findings 4 and 10 reached; bounded port-level proof at depth 26 kept | make formal |
-| Mutants | every row killed, equivalent or waived (at most two) | 41 rows: 36 killed, 3 proved equivalent by eqy (m26, m27, m36), 2 waived (m30, m38), 808 s | make mutants |
+| Mutants | every row killed, equivalent or waived (at most two) | 41 rows: 36 killed, 3 proved equivalent by eqy (m26, m27, m36), 2 waived (m30, m38), in the final `.ci/run` | make mutants |
 | Setup at WC, 533 MHz, before placement, shipped build | 0 ps or more | +587.8 ps, no violating endpoint, worst path from the engine queue head to key_ready_o (13 cells) | make synth |
 | Hold at BC before placement, shipped build | 0 ps or more | -25.4 ps on 2,981 endpoints with ideal clocks, left to hold repair after clock tree synthesis | make synth |
 | Standard cells and macros, shipped build | none | 220,410 cells (30,032 um2), 2,688 fakeregfile_64x64 and 2 fakeram7_2048x39 (635,981 um2) | make synth |
@@ -128,7 +128,7 @@ row says otherwise.
 | Layout of every unit: routed nets, router DRC, setup at WC and hold at BC after routing, 533 MHz | every net routed, no DRC violation, 0 ps or more | 6 of 7 units passed (table below); the stride bank did not (Known issues) | make pnr |
 | Gate-level reset from X, synthesized layout netlist | every control output known | passed, key_ready_o high 4 cycles after reset | make netlist (netlist-reset) |
 | Gate-level update test, synthesized layout netlist | passes | passed: 3,601 results checked against the model with latency 16, each key type hitting each bank in each mode (456 to 1,266 hits), a rule rewritten with a new action and deleted (524 action checks), 34 doorbells with W to B in 2 to 6 cycles | make netlist (netlist-update) |
-| CI wall time | about half an hour | 42 minutes (2,527 s: lint 283 s, elab 141 s, test 1,291 s, mutants 809 s, with the proofs beside them) on 8 cores shared with four layout runs | .ci/run |
+| CI wall time | about half an hour | 53 minutes for both blocks (3,177 s: lint 221 s, elab 177 s, test 1,409 s, coverage 3 s, mutants 1,367 s for 71 rows, with the proofs beside them) on 8 cores shared with a layout of the stride bank and, for its first part, the classifier's synthesis; not measured alone (Known issues) | .ci/run |
 
 The worst setup path of each stage of the shipped build at WC before
 placement, from the same `make synth` run (`timing_stages.rpt`), is given
@@ -225,9 +225,11 @@ shipped build (8-byte beats, capacities 1,024, 2,048 and 1,024).
 | Intake rate within the throughput bound, full capacity | one beat per cycle, no intake stall | 11,932 beats in 11,932 cycles, no stall (largest event excess over a run of beats 2); three-beat packets with two matches in the first beat, 1,200 beats in 1,200 cycles | make test (sig:throughput:127, sig:records:128) |
 | Burst beyond the slack of 16 events (24 events a beat) | intake throttled, nothing lost | first stall after 33 beats, 100 beats in 1,623 cycles with the event port busy 2,376 of 2,441 cycles, every event matched the model, then one beat per cycle again | make test (sig:slack_burst:129) |
 | Capacity | 4,096 signatures, every class full, random and structured | random, 4-byte counter, ASCII number and shared-prefix sets at full capacity in every class built with the first seed and matched the model | make test (sig:random_full:101, sig:structured_*:102-104, sig_model:selftest:1) |
-| Line coverage of `rtl/sig` | 90 % per unit | 100 % in every unit (541 of 541 lines) | make coverage |
+| Tests of the matcher | every test passes | 85 on the CI test list (33 top-level, 51 unit and checker bench tests, the C model self-test), all passed in the final `.ci/run` | make test |
+| Mutants of the matcher | 30 rows, every row killed, equivalent or waived (at most two) | 30 rows: 27 killed, 2 proved equivalent by eqy (s22, s27), 1 waived (s26), in the final `.ci/run` | make mutants |
+| Line coverage of `rtl/sig` | 90 % per unit | 100 % in every unit (541 of 541 lines), final `.ci/run` | make coverage |
 | Branch coverage of `rtl/sig` | 90 % per unit | 100 % in every unit (198 of 198 branches) | make coverage |
-| Cover bins of the test plan | every bin hit | 83 of 83 | make coverage |
+| Cover bins of the test plan | every bin hit | 83 of 83, same run | make coverage |
 | Event flow proof, formal size | complete | order, one end event per packet, credits, latency of 16 and progress proved by k-induction (k = 1, base depth 4); cover run to depth 40 | make formal |
 | Setup at WC, 533 MHz, before placement | 0 ps or more | +409.9 ps, no violating endpoint, worst path from the class count through v x n to the index register (29 cells) | make synth TOP=sig |
 | Hold at BC before placement | 0 ps or more | -42.3 ps on 8,851 endpoints with ideal clocks (2,552 macro pins, 6,299 flops), left to hold repair after clock tree synthesis | make synth TOP=sig |
@@ -307,10 +309,14 @@ CI and be reported as a known failure. That list is empty.
 - The atomic take-over of a checker bound set by Commit checkers is not in a
   proof, because at the formal size the checker hits lie outside the key. It
   is checked in simulation (upd:commit_shadow).
-- CI took 42 minutes against its aim of about half an hour, on 8 cores
-  shared with four layout runs of up to 9 GB each. `make test` took 1,291 s
-  and `make mutants` 809 s. Without the layout runs it has not been timed
-  this time.
+- CI took 53 minutes for both blocks against its aim of about half an
+  hour, on 8 cores shared with a layout of the stride bank (up to 11 GB) and,
+  for its first 30 minutes, the classifier's synthesis and gate-level tests.
+  `make test` took 1,409 s and `make mutants` 1,367 s, and the targets
+  already run their tests, builds and rows in parallel on every core. It was
+  not timed with the machine to itself, because the stride bank layout, which
+  needs the machine alone, took the last hour and a half. The 13 mutant rows
+  of the matcher's register block each rebuild the full top-level bench.
 - The atomicity checker bound into the simulation benches skips a result that
   leaves before the B response of the write it races (BREADY held low),
   because the outcome after that write is not known yet. The update

@@ -375,7 +375,8 @@ the default budget.
 The flow repairs hold after clock tree synthesis and again after global
 routing. The parasitics of detailed routing later take up to about 10 ps
 from short paths at BC, so hold is repaired with 20 ps to spare, and with
-50 ps in the resolver, whose action memory address pins lost up to 32 ps.
+50 ps in the resolver, whose action memory address pins lost up to 32 ps,
+and in the stride bank, whose macro write-mask pins lost up to 27 ps.
 With that margin on every inter-unit port, the update engine needs more
 hold buffers than the repair's default cap of 20 % of the instances, so the
 repair after clock tree synthesis may add up to 50 %.

@@ -20,9 +20,9 @@ SIG_CFLAGS     := -O2 -std=gnu11 -Wall -Wextra
 sig_model_TOP  := sig_model_test
 
 $(BUILD)/sim/sig_model/Vsig_model_test: $(SIG_MODEL_SRCS) $(SIG_MODEL_DEPS) \
-                                        $(SIG_MODEL_DIR)/model_test.c
+                                        $(SIG_MODEL_DIR)/model_test.c sw/macl_sig_regs.h
 	@mkdir -p $(dir $@)
-	$(SIG_CC) $(SIG_CFLAGS) -I$(SIG_MODEL_DIR) -o $@ $(SIG_MODEL_SRCS) $(SIG_MODEL_DIR)/model_test.c
+	$(SIG_CC) $(SIG_CFLAGS) -I$(SIG_MODEL_DIR) -Isw -o $@ $(SIG_MODEL_SRCS) $(SIG_MODEL_DIR)/model_test.c
 
 .PHONY: bench-sig_model sig-model-test
 bench-sig_model: $(BUILD)/sim/sig_model/Vsig_model_test

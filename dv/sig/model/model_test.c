@@ -9,6 +9,7 @@
 #include <time.h>
 
 #include "macl_sig_model.h"
+#include "macl_sig_regs.h"
 
 static int failures;
 static int checks;
@@ -775,9 +776,32 @@ static void test_lookup_path(int kind, uint64_t seed) {
         kind_names[kind], mismatches);
 }
 
+// Register header against the model's own class table and the specification
+static void test_header(void) {
+  CHECK(macl_sig_config(8, (int)macl_sig_capacity(0), (int)macl_sig_capacity(1),
+                        (int)macl_sig_capacity(2)) == 0,
+        "shipped capacities of the header refused");
+  for (uint32_t cls = 0; cls < MACL_SIG_NUM_CLASSES; cls++) {
+    CHECK(macl_sig_class_capacity((int)cls) == (int)macl_sig_capacity(cls),
+          "class %u capacity differs from the header", cls);
+    CHECK(macl_sig_class_buckets((int)cls) == (int)macl_sig_buckets(macl_sig_capacity(cls)),
+          "class %u buckets differ from the header", cls);
+    CHECK(macl_sig_class_key_length((int)cls) == (int)macl_sig_key_len(cls),
+          "class %u key length differs from the header", cls);
+    CHECK(macl_sig_class_of_len(macl_sig_key_len(cls)) == cls &&
+            macl_sig_class_of_len(macl_sig_max_len(cls)) == cls,
+          "class %u length range of the header", cls);
+  }
+  CHECK(macl_sig_class_of_len(MACL_SIG_MIN_BYTES - 1u) == MACL_SIG_NUM_CLASSES &&
+          macl_sig_class_of_len(MACL_SIG_MAX_BYTES + 1u) == MACL_SIG_NUM_CLASSES,
+        "lengths outside every class");
+  CHECK(MACL_SIG_CAPACITY_OFFSET(2) == 0x038u, "CAPACITY2 offset");
+}
+
 int main(void) {
   double start = now();
 
+  test_header();
   test_hash();
   test_set_rules();
   test_table_words();

@@ -15,9 +15,10 @@ Architecture for High-Performance Packet Classification" (Sections 3 and 4),
 in its parallel low-latency arrangement.
 
 Every feature of the interface specification is built and tested at the
-top level. Release 1.0 waits for `make pnr`: six of the seven units pass
-their layout, and the stride bank misses hold at BC by 7.2 ps (Known
-issues). The figures below name the make target that measured each.
+top level. Every unit has passed its layout in `make pnr`, the stride bank
+and the register block in runs of the present tree and the other five in
+runs of the revision before. Release 1.0 waits for one `make pnr` over all
+seven units on the released tree (Known issues). The figures below name the make target that measured each.
 
 ## Block diagram
 
@@ -125,7 +126,7 @@ row says otherwise.
 | Standard cells and macros, shipped build | none | 220,410 cells (30,032 um2), 2,688 fakeregfile_64x64 and 2 fakeram7_2048x39 (635,981 um2) | make synth |
 | Setup at WC / hold at BC before placement, whole top at the layout size | 0 ps or more | +766.2 ps / -31.6 ps on 7,794 endpoints (left to hold repair after clock tree synthesis) | make synth SIZE=layout |
 | Whole top at the layout size, cells and macros | none | 64,823 cells, 64 fakeregfile_64x64, 1 fakeram7_2048x39 | make synth SIZE=layout |
-| Layout of every unit: routed nets, router DRC, setup at WC and hold at BC after routing, 533 MHz | every net routed, no DRC violation, 0 ps or more | 6 of 7 units passed (table below); the stride bank did not (Known issues) | make pnr |
+| Layout of every unit: routed nets, router DRC, setup at WC and hold at BC after routing, 533 MHz | every net routed, no DRC violation, 0 ps or more | 7 of 7 units passed (table below), in runs of the last two revisions; one `make pnr` over all seven on the released tree has not run (Known issues) | make pnr |
 | Gate-level reset from X, synthesized layout netlist | every control output known | passed, key_ready_o high 4 cycles after reset | make netlist (netlist-reset) |
 | Gate-level update test, synthesized layout netlist | passes | passed: 3,601 results checked against the model with latency 16, each key type hitting each bank in each mode (456 to 1,266 hits), a rule rewritten with a new action and deleted (524 action checks), 34 doorbells with W to B in 2 to 6 cycles | make netlist (netlist-update) |
 | CI wall time | about half an hour | 53 minutes for both blocks (3,177 s: lint 221 s, elab 177 s, test 1,409 s, coverage 3 s, mutants 1,367 s for 71 rows, with the proofs beside them) on 8 cores shared with a layout of the stride bank and, for its first part, the classifier's synthesis; not measured alone (Known issues) | .ci/run |
@@ -165,7 +166,7 @@ synthesis. Slacks are the worst of each check after routing, in ps.
 |------|------:|--------|------:|------:|------:|------:|------|------:|--------|
 | macl_key_frontend (shipped strides) | 6,117 | none | +6.1 | +13.9 | +84.6 | +201.7 | 8,537, 0 | 0 | passed |
 | macl_range_bank | 11,607 | none | +9.7 | +15.5 | +68.7 | +178.2 | 17,133, 0 | 0 | passed |
-| macl_stride_bank | 1,652 | 32 fakeregfile_64x64 | +153.0 | -7.2 | +23.5 | +313.4 | 7,955, 0 | 0 | failed |
+| macl_stride_bank | 1,652 | 32 fakeregfile_64x64 | +157.9 | +26.0 | +38.3 | +304.7 | 8,606, 0 | 0 | passed |
 | macl_match_reduce | 9,845 | none | +151.8 | +10.7 | +75.4 | +300.9 | 15,057, 0 | 0 | passed |
 | macl_resolver | 6,298 | 1 fakeram7_2048x39 | +41.2 | +20.3 | +118.0 | +252.6 | 8,394, 0 | 0 | passed |
 | macl_update_engine | 11,597 | none | +96.1 | +9.7 | +61.6 | +278.7 | 18,354, 0 | 0 | passed |
@@ -272,18 +273,17 @@ reason. No feature is missing, and no fault is known that corrupts data or
 hangs the block. A test listed in `dv/known_failures.txt` would still run in
 CI and be reported as a known failure. That list is empty.
 
-- `make pnr` has not passed, so release 1.0 is not declared. Six of seven
-  units pass. The stride bank now places its macros as an array of facing
-  column pairs with the clock settings of the architecture specification
-  (Section 9.5). Its run was routed with no DRC violation and met setup at
-  both corners and hold at WC, but hold at BC missed by 7.2 ps (TNS
-  -19.2 ps) on three write-mask pins of one macro. Hold had been repaired
-  with 20 ps to spare after global routing, and the parasitics of detailed
-  routing took up to about 27 ps from those paths. A larger repair margin
-  for that unit, as the resolver has, should close it but has not been run.
-  The earlier runs of the stride bank were killed for memory in detailed
-  routing while other layouts shared the machine. Run alone, its detailed
-  routing peaked at 11.2 GB.
+- Release 1.0 is not declared, because `make pnr` has not run over all
+  seven units on one tree. The stride bank passed on its second attempt
+  (hold repaired with 50 ps to spare, after the first attempt missed hold at
+  BC by 7.2 ps on three write-mask pins) and the register block passed with
+  its shadow bound write registered, both on the present tree. The key front
+  end, range bank, match reduction, resolver and update engine passed in
+  runs of the revision before, whose RTL differs only in the register block.
+  The range bank's shadow write input now has the default budget, an easier
+  constraint than the one it passed with. The stride bank's clock skew is
+  large though timing is met: at WC its clock latency is about 300 to 540 ps
+  at the macros and 300 to 700 ps at the registers.
 - The layout is made unit by unit, because the whole top has 64,741 cells
   at the layout size, past the 40,000 up to which the flow lays out a block
   whole. The wires between units, the reset net from the synchronizer and

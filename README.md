@@ -18,7 +18,8 @@ Every feature of the interface specification is built and tested at the
 top level. Every unit has passed its layout in `make pnr`, the stride bank
 and the register block in runs of the present tree and the other five in
 runs of the revision before. Release 1.0 waits for one `make pnr` over all
-seven units on the released tree (Known issues). The figures below name the make target that measured each.
+seven units on the released tree (Known issues). The figures below name
+the make target that measured each.
 
 ## Block diagram
 
@@ -279,11 +280,13 @@ CI and be reported as a known failure. That list is empty.
   BC by 7.2 ps on three write-mask pins) and the register block passed with
   its shadow bound write registered, both on the present tree. The key front
   end, range bank, match reduction, resolver and update engine passed in
-  runs of the revision before, whose RTL differs only in the register block.
+  runs of the revision before. Their RTL is unchanged since, except that
+  the one-port RAM wrapper gained a path for words wider than 39 bits, which
+  no classifier memory uses.
   The range bank's shadow write input now has the default budget, an easier
   constraint than the one it passed with. The stride bank's clock skew is
-  large though timing is met: at WC its clock latency is about 300 to 540 ps
-  at the macros and 300 to 700 ps at the registers.
+  large though timing is met: in its first attempt the clock latency at WC
+  was about 300 to 540 ps at the macros and 300 to 700 ps at the registers.
 - The layout is made unit by unit, because the whole top has 64,741 cells
   at the layout size, past the 40,000 up to which the flow lays out a block
   whole. The wires between units, the reset net from the synchronizer and

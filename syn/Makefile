@@ -18,24 +18,28 @@ PYTHON     ?= python3
 # full for make synth, layout for make pnr
 SIZE       ?= full
 WORK       ?= $(BUILD_DIR)/syn/$(SIZE)
-PNR_WORK   ?= $(BUILD_DIR)/pnr
 
 # make pnr lays out each unit alone, PNR_JOBS at a time
-UNITS      ?= macl_key_frontend macl_range_bank macl_stride_bank macl_match_reduce \
-              macl_resolver macl_update_engine macl_csr
 PNR_JOBS   ?= 3
 
-# make synth TOP=sig takes the signature matcher instead of the classifier
+# make synth and make pnr with TOP=sig take the signature matcher instead of
+# the classifier
 TOP        ?= acl
 ifeq ($(TOP),sig)
 TOP_VARS   := DESIGN_NAME=macl_sig_top DESIGN_NICKNAME=macl_sig
 STA_TCL    := $(abspath sta_sig.tcl)
+UNITS      ?= macl_sig_frontend macl_sig_hash macl_sig_index macl_sig_verify \
+              macl_sig_events macl_sig_csr
+PNR_WORK   ?= $(BUILD_DIR)/pnr_sig
 else ifeq ($(TOP),acl)
 TOP_VARS   :=
 STA_TCL    := $(abspath sta.tcl)
+UNITS      ?= macl_key_frontend macl_range_bank macl_stride_bank macl_match_reduce \
+              macl_resolver macl_update_engine macl_csr
 else
 $(error TOP must be acl or sig)
 endif
+PNR_WORK   ?= $(BUILD_DIR)/pnr
 
 # The flow is not safe to run with -j or -k, so it gets no make flags of ours
 FLOW       := MAKEFLAGS= $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CONFIG) FLOW_HOME=$(FLOW_HOME) \

@@ -14,8 +14,10 @@ export DESIGN_NICKNAME    ?= macl
 
 PROJECT_ROOT              := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
-# Signature matcher
-ifeq ($(DESIGN_NAME),macl_sig_top)
+# Signature matcher: its top and its units read its own file list, and
+# their layout settings are in config_sig.mk, read at the end of this file.
+SIG_DESIGN                := $(filter macl_sig_%,$(DESIGN_NAME))
+ifneq ($(SIG_DESIGN),)
 RTL_LIST                  ?= $(PROJECT_ROOT)/rtl/sig/sig.f
 endif
 RTL_LIST                  ?= $(PROJECT_ROOT)/rtl/macl.f
@@ -39,12 +41,12 @@ LAYOUT_PARAMS_macl_match_reduce   = RulesPerModule 256 V4Strides 3 V6Strides 6
 LAYOUT_PARAMS_macl_resolver       = RulesPerModule 256
 LAYOUT_PARAMS_macl_update_engine  = RulesPerModule 256 V4Strides 3 V6Strides 6
 LAYOUT_PARAMS_macl_csr            = RulesPerModule 256 V4Strides 3 V6Strides 6
-ifeq ($(SIZE),layout)
+ifeq ($(SIZE)-$(SIG_DESIGN),layout-)
 ifeq ($(origin LAYOUT_PARAMS_$(DESIGN_NAME)),undefined)
 $(error no layout parameters for $(DESIGN_NAME))
 endif
 export VERILOG_TOP_PARAMS  = $(LAYOUT_PARAMS_$(DESIGN_NAME))
-else ifneq ($(SIZE),full)
+else ifeq ($(filter $(SIZE),full layout),)
 $(error SIZE must be full or layout)
 endif
 
@@ -153,3 +155,12 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* A2O1A1*xp*_ASAP7* AOI*xp*_ASAP7* H
                                  INVxp*_ASAP7* MAJIxp*_ASAP7* NAND*xp*_ASAP7* NOR*xp*_ASAP7* \
                                  O2A1O1*xp*_ASAP7* OAI*xp*_ASAP7* XNOR2xp*_ASAP7* XOR2xp*_ASAP7* \
                                  SDF* ICG*
+
+# ----------------------------------------------------------------------------
+# Signature matcher
+# ----------------------------------------------------------------------------
+# Its layout size, floorplans and clock tree settings override the ones
+# above for the matcher's top and units only.
+ifneq ($(SIG_DESIGN),)
+include $(PROJECT_ROOT)/syn/config_sig.mk
+endif

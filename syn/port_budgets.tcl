@@ -46,6 +46,12 @@ array set net_budget {
   rb_release_o    0.70  rb_release_i    0.70
 }
 
+# The signature matcher's units have block ports and inter-unit nets of
+# their own
+if {![catch {current_design} design] && [string match macl_sig_* $design]} {
+  source [file join [file dirname [info script]] port_budgets_sig.tcl]
+}
+
 proc is_block_port {name direction} {
   global block_inputs block_outputs
   set design [current_design]

@@ -28,8 +28,8 @@ TOP        ?= acl
 ifeq ($(TOP),sig)
 TOP_VARS   := DESIGN_NAME=macl_sig_top DESIGN_NICKNAME=macl_sig
 STA_TCL    := $(abspath sta_sig.tcl)
-UNITS      ?= macl_sig_frontend macl_sig_hash macl_sig_index macl_sig_verify \
-              macl_sig_events macl_sig_csr
+UNITS      ?= macl_sig_frontend macl_sig_csr macl_sig_index macl_sig_verify \
+              macl_sig_events macl_sig_hash
 PNR_WORK   ?= $(BUILD_DIR)/pnr_sig
 else ifeq ($(TOP),acl)
 TOP_VARS   :=

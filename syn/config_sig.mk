@@ -9,17 +9,25 @@
 # Layout size
 # ----------------------------------------------------------------------------
 # SIZE=layout is the reduced build that make pnr TOP=sig lays out unit by
-# unit. Each unit takes the layout values of the parameters it has.
-LAYOUT_PARAMS_macl_sig_top       = BeatBytes 2 Class0Capacity 256 Class1Capacity 512 \
+# unit. Two-byte beats are the narrowest the design accepts and cut every
+# per-lane copy to a quarter. Classes 0 and 2 drop to 256 signatures, which
+# keeps their flip-flop pilot tables small. Class 1 keeps 2,048, so that its
+# pilot table (512 x 16 bits) still exceeds 4,096 bits and maps to macros as
+# in the shipped build. The record depth and the stage map are as shipped.
+#
+# The front end and the register block are laid out at the shipped size,
+# because they are small there and the reduced size would take nothing from
+# their paths.
+LAYOUT_PARAMS_macl_sig_top       = BeatBytes 2 Class0Capacity 256 Class1Capacity 2048 \
                                    Class2Capacity 256
-LAYOUT_PARAMS_macl_sig_frontend  = BeatBytes 2
+LAYOUT_PARAMS_macl_sig_frontend  =
 LAYOUT_PARAMS_macl_sig_hash      = BeatBytes 2
-LAYOUT_PARAMS_macl_sig_index     = BeatBytes 2 Class0Capacity 256 Class1Capacity 512 \
+LAYOUT_PARAMS_macl_sig_index     = BeatBytes 2 Class0Capacity 256 Class1Capacity 2048 \
                                    Class2Capacity 256
-LAYOUT_PARAMS_macl_sig_verify    = BeatBytes 2 Class0Capacity 256 Class1Capacity 512 \
+LAYOUT_PARAMS_macl_sig_verify    = BeatBytes 2 Class0Capacity 256 Class1Capacity 2048 \
                                    Class2Capacity 256
 LAYOUT_PARAMS_macl_sig_events    = BeatBytes 2
-LAYOUT_PARAMS_macl_sig_csr       = Class0Capacity 256 Class1Capacity 512 Class2Capacity 256
+LAYOUT_PARAMS_macl_sig_csr       =
 
 ifeq ($(SIZE),layout)
 ifeq ($(origin LAYOUT_PARAMS_$(DESIGN_NAME)),undefined)
@@ -31,4 +39,32 @@ endif
 # ----------------------------------------------------------------------------
 # Floorplan
 # ----------------------------------------------------------------------------
+# The table units get a fixed die around their macro array (sig_macros.tcl),
+# with room on every side for the registers that are not in a channel and
+# for the port buffers. The verify array is seven pairs of 2,048 x 39 macros
+# in two rows, one row per lane, and the index array is one pair.
+ifeq ($(DESIGN_NAME),macl_sig_verify)
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 482.166 396.09
+export CORE_AREA           = 1.08 1.08 481.086 395.01
+export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/sig_macros.tcl
+else ifeq ($(DESIGN_NAME),macl_sig_index)
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 125.064 209.25
+export CORE_AREA           = 1.08 1.08 123.984 208.17
+export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/sig_macros.tcl
+else ifeq ($(SIZE)-$(DESIGN_NAME),layout-macl_sig_top)
+export CORE_UTILIZATION    = 30
+else
 export CORE_UTILIZATION    = 40
+endif
+
+# ----------------------------------------------------------------------------
+# Hold repair
+# ----------------------------------------------------------------------------
+# The table units repair hold with 50 ps to spare, as the classifier's
+# macro units do, because detailed routing took up to 32 ps from short paths
+# at the macro pins there.
+ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),macl_sig_index macl_sig_verify))
+export HOLD_SLACK_MARGIN   = 50
+endif

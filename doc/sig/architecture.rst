@@ -125,5 +125,137 @@ macros side by side.
 Every unit takes the beat width and the class capacities as parameters. The
 shipped build has 8-byte beats and capacities of 1,024, 2,048 and 1,024. The
 formal-size build has 2-byte beats and 4 signatures per class, one bucket
-each. The layout build keeps 8-byte beats and reduces the capacities, so
-that each unit can be placed and routed alone.
+each. The layout build (Section 7) narrows the beats and reduces two of the
+capacities, so that each unit can be placed and routed alone.
+
+7 Layout
+========
+
+The shipped build has about 561,000 standard cells and 120 macros after
+synthesis, far past the 40,000 cells up to which the flow lays out a block
+whole. ``make pnr TOP=sig`` therefore lays out each unit alone, from the same
+``syn/config.mk`` and ``syn/constraint.sdc`` as the classifier, with the
+matcher's own settings in ``syn/config_sig.mk`` and
+``syn/port_budgets_sig.tcl``. A unit passes when every net is routed, the
+router reports no DRC violation, and neither setup at WC nor hold at BC has
+negative slack at 533 MHz.
+
+7.1 Layout size
+---------------
+
+Table 3 gives the parameters of the layout size (``SIZE=layout``). Each unit
+takes the values of the parameters it has.
+
+.. table:: Table 3. Layout size parameters
+
+   ==============  =======  ======  ===============================================
+   Parameter       Shipped  Layout  Reason
+   ==============  =======  ======  ===============================================
+   BeatBytes       8        2       Narrowest beat the design accepts. The hash,
+                                    index and verify hold one copy of their logic
+                                    and tables per lane.
+   Class0Capacity  1,024    256     Pilot table of 64 x 16 bits in flip-flops
+   Class1Capacity  2,048    2,048   Pilot table of 512 x 16 bits still exceeds
+                                    4,096 bits, so it maps to macros as shipped
+   Class2Capacity  1,024    256     As class 0
+   RecordDepth     32       32      Credit slack and latency as shipped
+   ==============  =======  ======  ===============================================
+
+An entry table of up to 2,048 words fits one row of macros, so the verify
+unit has 14 macros per lane at either size. Table 4 lists the unit runs. The
+front end and the register block are laid out at the shipped size, because
+they are small there. The top level holds only the reset synchronizer, the
+stopped gate and the window and context delay lines, which are not laid out.
+
+.. table:: Table 4. Unit runs of make pnr TOP=sig
+
+   =================  =======  =========================================  ====================
+   Unit               Size     Contents                                   Macros
+   =================  =======  =========================================  ====================
+   macl_sig_frontend  shipped  Intake, credits, framing, history, keys    none
+   macl_sig_csr       shipped  AXI4-Lite registers, table command,        none
+                               counters, interrupt
+   macl_sig_index     layout   Pilot tables, displacement, range          2 fakeram7_2048x39
+                               reduction
+   macl_sig_verify    layout   Entry tables, compare, hits                28 fakeram7_2048x39
+   macl_sig_events    layout   Record store, serializer, credit return    none
+   macl_sig_hash      layout   CRC pair, seed and S-box mixing            none
+   =================  =======  =========================================  ====================
+
+7.2 Floorplans
+--------------
+
+The units without macros are placed at 40 % core utilization. The index and
+verify units get a fixed die around a regular macro array, which
+``syn/sig_macros.tcl`` places before the macro placer runs. The pins of a
+``fakeram7_2048x39`` sit on one 167 um edge, so the macros stand in pairs of
+columns that face a 22 um channel, the left column mirrored. The columns of
+one table word take neighbouring pairs, classes left to right. In the
+verify unit each lane takes one row, so a channel holds the address and
+write-data registers of its columns and the compare logic of both lanes.
+Neighbouring pairs abut back to back, because those edges carry no pins.
+Table 5 gives the two floorplans.
+
+.. table:: Table 5. Macro unit floorplans
+
+   ===============  ============  ==================  ================================
+   Unit             Die (um)      Macro array         Rows around the array
+   ===============  ============  ==================  ================================
+   macl_sig_verify  482 x 396     7 pairs, 2 rows     20 um left and right, 30 um
+                                                      above and below
+   macl_sig_index   125 x 209     1 pair, 1 row       30 um left and right, 20 um
+                                                      above and below
+   ===============  ============  ==================  ================================
+
+The clock tree uses the classifier's settings (clusters of at most two macros
+within 60 um), which give each facing pair its own leaf buffer. Hold is
+repaired with 50 ps to spare in the two macro units, as in the classifier's
+macro units, and with 20 ps in the others.
+
+7.3 Port budgets
+----------------
+
+The port budgets follow the scheme of the classifier ("Motala-ACL
+Architecture", Section 9.2). A budget is the time after the launching clock
+edge by which a net is valid at the unit boundary, the receiver assumes 50 ps
+more for the wires and clock skew of the top level, and block ports have 30 %
+of the period on the outside. Table 6 gives the budgets. A net not listed is
+driven from a register, or from a few gates after one, and has the default.
+
+.. table:: Table 6. Port budgets (fraction of the period, ps)
+
+   ==========================  =====================  ============  ===============
+   Net                         From -> to             Budget        Receiver keeps
+   ==========================  =====================  ============  ===============
+   Default (register outputs)  any                    0.25 (469)    1,357 ps
+   credit_ret                  events -> front end    0.60 (1,126)  700 ps
+   stat                        events -> csr          0.42 (788)    1,038 ps
+   idle                        front end, events ->   0.40 (750)    top level
+                               stopped gate
+   stopped                     stopped gate -> csr    0.45 (844)    982 ps
+   Block inputs                pins -> unit           0.30 (563)    1,313 ps
+   Block outputs               unit -> pins           0.70 (1,313)  563 ps
+   ==========================  =====================  ============  ===============
+
+The register block adds the event statistics into its 32-bit counters, so
+``stat`` leaves the events unit early and the counters keep most of the
+period. The credit return needs about 300 ps of logic after ``evt_ready_i``
+and the credit counter about 270 ps after it, so that net is split near the
+middle. Table 7 gives the paths through a unit without a register, with
+their through budgets, which include the 50 ps wire allowance at an input
+from another unit.
+
+.. table:: Table 7. Paths through a unit without a register
+
+   =================  ============================  =============  ========
+   Unit               From                          To             Budget
+   =================  ============================  =============  ========
+   macl_sig_events    evt_ready_i                   credit_ret_o   563 ps
+   macl_sig_events    evt_ready_i                   stat_o         225 ps
+   macl_sig_events    beat_valid_i, ctx_i, hit_i    credit_ret_o   607 ps
+   macl_sig_frontend  enable_i                      pay_ready_o    794 ps
+   =================  ============================  =============  ========
+
+The minimum delays, the move of every port delay onto the built clock tree
+and the sign-off check are the classifier's. There is no false path,
+multicycle path or other timing exception.

@@ -15,6 +15,7 @@ extern "C" {
 void macl_sig_hash_ref(const svBitVecVal *key, int length, long long seed, int *crc_a, int *crc_b,
                        int *hash_a, int *hash_b);
 int macl_sig_hash_ref_selftest(void);
+int macl_sig_sbox_ref(int value);
 #ifdef __cplusplus
 }
 #endif
@@ -120,6 +121,11 @@ void macl_sig_hash_ref(const svBitVecVal *key, int length, long long seed, int *
     *crc_b = (int)b;
     *hash_a = (int)mix(a ^ (uint32_t)seed);
     *hash_b = (int)mix(b ^ (uint32_t)((unsigned long long)seed >> 32));
+}
+
+int macl_sig_sbox_ref(int value)
+{
+    return sbox((uint8_t)value);
 }
 
 /* Standard check values and a few S-box entries, returns the failures */

@@ -16,6 +16,17 @@ module tb_sig_hash;
 
   always #5 clk = ~clk;
 
+  logic sbox_done;
+  int   sbox_errors;
+  int   sbox_checks;
+
+  tb_sig_sbox_check u_sbox_check (
+      .clk_i   (clk),
+      .done_o  (sbox_done),
+      .errors_o(sbox_errors),
+      .checks_o(sbox_checks)
+  );
+
   for (genvar i = 0; i < Harnesses; i++) begin : g_harness
     tb_sig_hash_harness #(
         .BeatBytes(BeatWidths[i])
@@ -46,18 +57,27 @@ module tb_sig_hash;
     int    checked;
 
     if (!$value$plusargs("TEST=%s", test)) test = "";
-    wait (&done === 1'b1);
+    wait (&done === 1'b1 && sbox_done === 1'b1);
     @(posedge clk);
 
     total   = 0;
     checked = 0;
-    foreach (errors[i]) begin
-      total += errors[i];
-      $display("%0d-byte beats: %0d hashes checked, %0d errors", BeatWidths[i], checks[i],
-               errors[i]);
-      if (checks[i] == 0) begin
+    if (test == "sbox") begin
+      total += sbox_errors;
+      $display("S-box: %0d inputs checked, %0d errors", sbox_checks, sbox_errors);
+      if (sbox_checks != 256) begin
         total++;
-        $display("ERROR %0d-byte beats: no hash checked", BeatWidths[i]);
+        $display("ERROR S-box: %0d inputs checked, expected 256", sbox_checks);
+      end
+    end else begin
+      foreach (errors[i]) begin
+        total += errors[i];
+        $display("%0d-byte beats: %0d hashes checked, %0d errors", BeatWidths[i], checks[i],
+                 errors[i]);
+        if (checks[i] == 0) begin
+          total++;
+          $display("ERROR %0d-byte beats: no hash checked", BeatWidths[i]);
+        end
       end
     end
     if (total != 0) begin

@@ -316,6 +316,7 @@ module tb_sig_hash_harness
       end
       "random": run_random(3000, 1'b0);
       "reset":  run_random(3000, 1'b1);
+      "sbox":   ;
       default: begin
         errors++;
         $display("ERROR unknown test '%s'", test);

@@ -216,9 +216,44 @@ loads its tables through the registers.
    throughput:127            Traffic within the bound of Section 5.5 at full capacity: no intake stall
    records:128               Three-beat packets with two matches in the first beat
    slack_burst:129           A burst beyond the slack: intake throttled, nothing lost, full rate after
+   soak:201, 202, 203        Random sets of any size in every class, from empty to full, reloaded class
+                             by class after stops inside packets, with every kind of traffic, backpressure
+                             and register access at once (Section 3.1)
+   soak_reset:211, 212       As soak, with resets at random times in traffic, table loads and stops
    ========================  ===========================================================================
 
 Each finding of the design review has its tests (design review, Table 1).
+
+3.1 Soak tests
+--------------
+
+The soak tests run rounds until a budget of 90,000 cycles is spent. Each
+round gives some classes a new set of random size and kind, the same set
+under a new seed, or no signature at all, and leaves the others as they are.
+It loads only what changed, writing seeds and counts whole or byte by byte,
+with refused accesses in between, and reads a sample of pilots, entries,
+counts and seeds back. Traffic then runs under one of several backpressure
+and idle-cycle profiles. Packets are 0 to 400 bytes long, rarely longer than
+65,535 bytes, and carry signatures planted in chosen lanes, at the first
+possible offset and at the last byte, near misses, signatures of retired sets
+and framing errors on one or two beats.
+
+Register accesses run alongside the traffic. They include refused table,
+count and seed accesses, decode errors, staging and interrupt enable writes,
+and reads of PACKETS, MATCHES, FRAMING and ERR_STATUS. Each such read must lie
+between the values the model gives before and after it. ``irq_o`` is compared
+with ERR_STATUS and IRQ_ENABLE in every cycle in which no register access is
+open and the prediction has held for three cycles. A round ends with ENABLE
+cleared inside a packet, sometimes set again before STOPPED rises, or with a
+stop once every event is out, where the counters must equal the model's.
+
+``soak_reset`` cuts the rounds with a reset during traffic, during a table
+load, while the matcher stops, or at a random cycle. After each reset every
+register is read against its reset value (the readback registers read 0), an
+access may be offered in the first cycle out of reset, and the classes whose
+load the reset cut are loaded again. Traffic is then checked against a model
+started from scratch, and the tables that the reset left are read back in
+later rounds.
 
 4 Formal proofs
 ===============

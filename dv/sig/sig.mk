@@ -50,5 +50,12 @@ TESTS += sig:latency:126
 TESTS += sig:throughput:127
 TESTS += sig:records:128
 TESTS += sig:slack_burst:129
+
+# Soak
+TESTS += sig:soak:201
+TESTS += sig:soak:202
+TESTS += sig:soak:203
+TESTS += sig:soak_reset:211
+TESTS += sig:soak_reset:212
 sig_SRCS += dv/sig/coverage/macl_sig_cover.sv
 sig_SRCS += $(SIG_BIND_SRCS)

@@ -1755,6 +1755,977 @@ module tb_sig;
   endtask
 
   // --------------------------------------------------------------------------
+  // Soak
+  // --------------------------------------------------------------------------
+  typedef enum int {
+    PLAN_KEEP,
+    PLAN_NEW,
+    PLAN_REBUILD,
+    PLAN_EMPTY
+  } soak_plan_e;
+
+  localparam int SOAK_STALE = 64;
+  localparam int SOAK_PLANS = 4;
+
+  longint       soak_end;
+  bit           soak_fired;
+  int unsigned  soak_reset_mode;
+
+  // Hardware tables of a held class match the C tables, and its seed and
+  // count registers hold their values when regs_valid is set.
+  bit           soak_held            [NUM_CLASSES];
+  bit           soak_regs_valid      [NUM_CLASSES];
+  bit           soak_loading;
+
+  // table command in flight, which a reset leaves undecided
+  bit           soak_cmd_open;
+  int           soak_cmd_cls;
+  bit           soak_cmd_entry;
+  int           soak_cmd_index;
+
+  // signatures of retired sets, planted as strings that must not match
+  byte unsigned soak_stale           [ SOAK_STALE] [32];
+  int           soak_stale_len       [ SOAK_STALE];
+  int           soak_stale_count;
+  int           soak_stale_next;
+
+  int unsigned  soak_oversize_left;
+
+  // statistics
+  int unsigned  soak_rounds;
+  int unsigned  soak_plan_count      [ SOAK_PLANS];
+  int unsigned  soak_full_loads;
+  int unsigned  soak_empty_rounds;
+  int unsigned  soak_inside_stops;
+  int unsigned  soak_quiet_stops;
+  int unsigned  soak_reenables;
+  int unsigned  soak_resets;
+  int unsigned  soak_bounded_reads;
+  int unsigned  soak_readbacks;
+  int unsigned  soak_refused_running;
+  int unsigned  soak_framing_sent;
+  int unsigned  soak_oversize_sent;
+  int unsigned  soak_stale_planted;
+  longint       soak_packets_total;
+  longint       soak_matches_total;
+  longint       soak_framing_total;
+
+  // irq_o against ERR_STATUS and IRQ_ENABLE, whenever no register access is
+  // open and the prediction has held for three cycles
+  bit           soak_irq_watch;
+  bit           soak_write_open;
+  bit           soak_read_open;
+  int           soak_irq_settle;
+  bit           soak_irq_last;
+  longint       soak_irq_checks;
+  longint       soak_irq_high;
+
+  always @(negedge clk_i) begin
+    bit busy;
+    bit expected;
+
+    if (soak_irq_watch) begin
+      if (in_reset || tb_if.rst_ni !== 1'b1) begin
+        soak_write_open = 0;
+        soak_read_open  = 0;
+      end
+      busy = in_reset || tb_if.rst_ni !== 1'b1 || soak_write_open || soak_read_open ||
+          tb_if.s_axi_awvalid_i === 1'b1 || tb_if.s_axi_wvalid_i === 1'b1 ||
+          tb_if.s_axi_arvalid_i === 1'b1;
+      if (tb_if.s_axi_awvalid_i === 1'b1 || tb_if.s_axi_wvalid_i === 1'b1) soak_write_open = 1;
+      if (tb_if.s_axi_bvalid_o === 1'b1 && tb_if.s_axi_bready_i === 1'b1) soak_write_open = 0;
+      if (tb_if.s_axi_arvalid_i === 1'b1) soak_read_open = 1;
+      if (tb_if.s_axi_rvalid_o === 1'b1 && tb_if.s_axi_rready_i === 1'b1) soak_read_open = 0;
+      expected = |(regs.err_expected() & regs.irq_enable);
+      if (busy || expected != soak_irq_last) soak_irq_settle = 3;
+      else if (soak_irq_settle > 0) soak_irq_settle--;
+      soak_irq_last = expected;
+      if (soak_irq_settle == 0) begin
+        soak_irq_checks++;
+        if (expected) soak_irq_high++;
+        if (tb_if.irq_o !== expected) begin
+          port_errors++;
+          $display("[%0t] IRQ ERROR: irq_o %b, expected %b (ERR_STATUS %h, IRQ_ENABLE %h)", $time,
+                   tb_if.irq_o, expected, regs.err_expected(), regs.irq_enable);
+        end
+      end
+    end
+  end
+
+  function automatic bit [63:0] soak_seed64();
+    return rng.chance(5) ? 64'h0 : rng.next64();
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Sets
+  // ------------------------------------------------------------------------
+  // Sets stay small once the cycle budget is nearly spent
+  function automatic int soak_size(int cls);
+    int r;
+
+    r = rng.below(100);
+    if (longint'(tb_if.cycle) > soak_end - 30000) r = r % 60;
+    if (r < 25) return rng.range(1, 8);
+    if (r < 60) return rng.range(9, CAPACITY[cls] / 16);
+    if (r < 82) return rng.range(CAPACITY[cls] / 16 + 1, CAPACITY[cls] / 2);
+    if (r < 90) return rng.range(CAPACITY[cls] / 2 + 1, CAPACITY[cls] - 1);
+    return CAPACITY[cls];
+  endfunction
+
+  function automatic int soak_kind();
+    int r;
+
+    r = rng.below(100);
+    if (r < 70) return KIND_RANDOM;
+    if (r < 80) return KIND_COUNTER;
+    if (r < 90) return KIND_ASCII;
+    return KIND_PREFIX;
+  endfunction
+
+  function automatic void soak_retire(int cls);
+    int size;
+    int index;
+
+    size = macl_sig_set_size(cls);
+    for (int k = 0; k < 8 && size > 0; k++) begin
+      index = rng.below(size);
+      soak_stale_len[soak_stale_next] = macl_sig_set_length(cls, index);
+      for (int p = 0; p < soak_stale_len[soak_stale_next]; p++)
+      soak_stale[soak_stale_next][p] = 8'(macl_sig_set_byte(cls, index, p));
+      soak_stale_next = (soak_stale_next + 1) % SOAK_STALE;
+      if (soak_stale_count < SOAK_STALE) soak_stale_count++;
+    end
+  endfunction
+
+  // Suffixes of signatures of the longer classes
+  function automatic void soak_add_suffixes(int cls);
+    int words  [32];
+    int longer;
+    int index;
+    int source;
+    int length;
+
+    for (int k = 0; k < 4; k++) begin
+      longer = rng.range(cls + 1, NUM_CLASSES - 1);
+      if (macl_sig_set_size(longer) == 0) continue;
+      index  = rng.below(macl_sig_set_size(longer));
+      source = macl_sig_set_length(longer, index);
+      length = rng.range(MIN_LEN[cls], MAX_LEN[cls]);
+      for (int p = 0; p < 32; p++)
+      words[p] = (p < length) ? macl_sig_set_byte(longer, index, source - length + p) : 0;
+      void'(macl_sig_set_add(words, length, int'(rng.below(65536))));
+    end
+  endfunction
+
+  task automatic soak_new_set(int cls);
+    int n;
+    int added;
+
+    soak_retire(cls);
+    macl_sig_set_clear_class(cls);
+    n = soak_size(cls);
+    if (n >= 2 && rng.chance(20)) begin
+      added = macl_sig_set_generate(soak_kind(), cls, n / 2, longint'(rng.below(1 << 20)));
+      check(added >= 0, $sformatf("set generation of class %0d failed (%0d)", cls, added));
+    end
+    added = macl_sig_set_generate(soak_kind(), cls, n - macl_sig_set_size(cls),
+                                  longint'(rng.below(1 << 20)));
+    check(added >= 0, $sformatf("set generation of class %0d failed (%0d)", cls, added));
+    if (cls < NUM_CLASSES - 1 && rng.chance(20) && macl_sig_set_size(cls) < CAPACITY[cls])
+      soak_add_suffixes(cls);
+  endtask
+
+  function automatic soak_plan_e soak_choose_plan(int cls);
+    int r;
+
+    r = rng.below(100);
+    if (!soak_held[cls]) begin
+      if (r < 15 && macl_sig_set_size(cls) > 0) return PLAN_REBUILD;
+      if (r < 27) return PLAN_EMPTY;
+      return PLAN_NEW;
+    end
+    if (r < 45 || (!soak_regs_valid[cls] && r < 70)) return PLAN_KEEP;
+    if (r < 80) return PLAN_NEW;
+    if (r < 88 && macl_sig_set_size(cls) > 0) return PLAN_REBUILD;
+    return PLAN_EMPTY;
+  endfunction
+
+  // Classes are changed longest first, so that suffixes come from final sets
+  task automatic soak_plan_sets(output soak_plan_e plan[NUM_CLASSES]);
+    int result;
+
+    for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
+      plan[c] = soak_choose_plan(c);
+      soak_plan_count[plan[c]]++;
+      if (plan[c] != PLAN_KEEP) begin
+        soak_held[c] = 0;
+        soak_regs_valid[c] = 0;
+      end
+      case (plan[c])
+        PLAN_NEW: soak_new_set(c);
+        PLAN_EMPTY: begin
+          soak_retire(c);
+          macl_sig_set_clear_class(c);
+        end
+        default:  ;
+      endcase
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (plan[c] == PLAN_KEEP) continue;
+      macl_sig_build_seed_base(c, soak_seed64());
+      result = macl_sig_build(c);
+      check(result == 0, $sformatf("table build of class %0d failed", c));
+      if (macl_sig_table_count(c) == CAPACITY[c]) soak_full_loads++;
+    end
+    $display("[%s] round %0d at cycle %0d: plans %s %s %s, counts %0d %0d %0d", test_name,
+             soak_rounds, tb_if.cycle, plan[0].name(), plan[1].name(), plan[2].name(),
+             macl_sig_table_count(0), macl_sig_table_count(1), macl_sig_table_count(2));
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Loading
+  // ------------------------------------------------------------------------
+  task automatic soak_write_pilot(int cls, int bucket, bit [15:0] pilot);
+    soak_cmd_cls   = cls;
+    soak_cmd_entry = 0;
+    soak_cmd_index = bucket;
+    soak_cmd_open  = 1;
+    regs.write_pilot(cls, bucket, pilot);
+    soak_cmd_open = 0;
+  endtask
+
+  // Staging words above the class's longest signature keep whatever they
+  // hold, because the entry does not store them.
+  task automatic soak_write_entry(int cls, int index, bit [31:0] words[9]);
+    for (int k = 0; k < STAGE_WORDS; k++) begin
+      if (4 * k < MAX_LEN[cls] && words[k] != regs.stage_bytes[k])
+        regs.write(REG_STAGE_BYTES0 + 12'(4 * k), words[k]);
+    end
+    if (words[8] != regs.stage_meta) regs.write(REG_STAGE_META, words[8]);
+    soak_cmd_cls   = cls;
+    soak_cmd_entry = 1;
+    soak_cmd_index = index;
+    soak_cmd_open  = 1;
+    regs.write(REG_TBL_CMD, tbl_cmd(cls, 1, index, 0));
+    soak_cmd_open = 0;
+  endtask
+
+  function automatic bit soak_entry_held(int cls, int index, bit [31:0] words[9]);
+    bit [287:0] stored;
+
+    if (!regs.entry_table[cls].exists(index)) return 0;
+    for (int p = 0; p < 32; p++)
+    stored[8*p+:8] = (p < MAX_LEN[cls]) ? words[p/4][8*(p%4)+:8] : 8'h00;
+    stored[256+:32] = words[8] & 32'h003F_FFFF;
+    return stored == regs.entry_table[cls][index];
+  endfunction
+
+  // A register word written whole, or byte by byte in random order
+  task automatic soak_write_word(bit [11:0] addr, bit [31:0] data);
+    int lanes [4];
+    int other;
+    int swap;
+
+    if (rng.chance(70)) begin
+      regs.write(addr, data);
+      return;
+    end
+    foreach (lanes[k]) lanes[k] = k;
+    for (int k = 3; k > 0; k--) begin
+      other = rng.below(k + 1);
+      swap = lanes[k];
+      lanes[k] = lanes[other];
+      lanes[other] = swap;
+    end
+    foreach (lanes[k])
+      regs.write(addr,
+                 rng.next32() & ~(32'hFF << (8 * lanes[k])) | data & (32'hFF << (8 * lanes[k])),
+                 4'(1 << lanes[k]));
+  endtask
+
+  task automatic soak_write_seed(int cls);
+    longint s;
+
+    s = macl_sig_table_seed(cls);
+    if (rng.chance(50)) begin
+      soak_write_word(seed_addr(cls, 0), s[31:0]);
+      soak_write_word(seed_addr(cls, 1), s[63:32]);
+    end else begin
+      soak_write_word(seed_addr(cls, 1), s[63:32]);
+      soak_write_word(seed_addr(cls, 0), s[31:0]);
+    end
+  endtask
+
+  // A count in byte writes may pass through a value above the capacity,
+  // which is refused, so a whole-word write follows where needed.
+  task automatic soak_write_count(int cls);
+    bit [31:0] n;
+
+    n = macl_sig_table_count(cls);
+    soak_write_word(count_addr(cls), n);
+    if (regs.count[cls] != n) regs.write(count_addr(cls), n);
+  endtask
+
+  // Refused and harmless accesses while stopped
+  task automatic soak_stopped_noise();
+    bit [31:0] data;
+    int        c;
+    int        length;
+
+    c = rng.below(NUM_CLASSES);
+    case (rng.below(
+        8
+    ))
+      0: regs.write(REG_TBL_CMD, tbl_cmd(3, rng.below(2), rng.below(2048), rng.below(2)));
+      1: regs.write(REG_TBL_CMD, tbl_cmd(c, 0, rng.range(CAPACITY[c] / 4, 2047), rng.below(2)));
+      2: begin
+        if (CAPACITY[c] < 2048)
+          regs.write(REG_TBL_CMD, tbl_cmd(c, 1, rng.range(CAPACITY[c], 2047), rng.below(2)));
+      end
+      3: begin
+        do length = rng.below(64); while (length >= MIN_LEN[c] && length <= MAX_LEN[c]);
+        regs.write(REG_STAGE_META, {10'h0, 6'(length), 16'(rng.next32())});
+        regs.write(REG_TBL_CMD, tbl_cmd(c, 1, rng.below(CAPACITY[c]), 0));
+      end
+      4: begin
+        if (rng.chance(50))
+          regs.write(count_addr(c), CAPACITY[c] + 1 + rng.below(32'hFFF - CAPACITY[c]));
+        else soak_count_high_write(c);
+      end
+      5: begin
+        if (rng.chance(50)) regs.read_pilot(c, rng.below(CAPACITY[c] / 4));
+        else regs.read_entry(c, rng.below(CAPACITY[c]));
+      end
+      6: soak_decode_noise();
+      default: begin
+        regs.read(count_addr(c), data);
+        regs.read(seed_addr(c, rng.below(2)), data);
+      end
+    endcase
+  endtask
+
+  // The register predictor compares bits 11:0 of a count write, so a write
+  // with a higher bit set is checked here against the whole-word rule.
+  task automatic soak_count_high_write(int cls);
+    bit [31:0] data;
+    bit [ 3:0] strb;
+    bit [ 1:0] resp;
+
+    data     = rng.next32();
+    data[16] = 1'b1;
+    strb     = 4'(rng.next32()) | 4'h4;
+    axi.write(count_addr(cls), data, strb, resp);
+    regs.refused++;
+    if (resp !== RESP_SLVERR) begin
+      port_errors++;
+      $display(
+          "[%0t] REGISTER ERROR: write %h data %h strb %h: resp %0d, expected SLVERR (bit %0d)",
+          $time, count_addr(cls), data, strb, resp, ERR_COUNT_RANGE);
+    end
+    regs.err_status[ERR_COUNT_RANGE] = 1'b1;
+    regs.check_reg(count_addr(cls));
+  endtask
+
+  task automatic soak_load(soak_plan_e plan[NUM_CLASSES]);
+    bit     [31:0] words  [          9];
+    bit     [15:0] pilot;
+    int            order  [NUM_CLASSES];
+    int            swap;
+    int            other;
+    int            c;
+    int            n;
+    int            length;
+    bit            junk;
+    longint        start;
+
+    start = longint'(tb_if.cycle);
+    check(regs.state == regs.STATE_STOPPED, "soak_load: matcher not stopped");
+    soak_loading  = 1;
+    axi.max_delay = rng.range(0, 2);
+    foreach (order[k]) order[k] = k;
+    for (int k = NUM_CLASSES - 1; k > 0; k--) begin
+      other = rng.below(k + 1);
+      swap = order[k];
+      order[k] = order[other];
+      order[other] = swap;
+    end
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      c = order[k];
+      if (plan[c] == PLAN_KEEP) continue;
+      soak_write_seed(c);
+      n = macl_sig_table_count(c);
+      junk = rng.chance(40);
+      if (n > 0) begin
+        for (int b = 0; b < CAPACITY[c] / 4; b++) begin
+          pilot = 16'(macl_sig_table_pilot(c, b));
+          if (!regs.pilot_table[c].exists(b) || regs.pilot_table[c][b] != {16'h0, pilot})
+            soak_write_pilot(c, b, pilot);
+          if (rng.chance(1)) soak_stopped_noise();
+        end
+      end
+      for (int i = 0; i < n; i++) begin
+        for (int w = 0; w < ENTRY_WORDS; w++) words[w] = macl_sig_table_entry_word(c, i, w);
+        if (junk) begin
+          length = words[8][21:16];
+          for (int p = length; p < 32; p++) words[p/4][8*(p%4)+:8] = 8'(rng.next32());
+        end
+        if (!soak_entry_held(c, i, words)) soak_write_entry(c, i, words);
+        if (rng.chance(1)) soak_stopped_noise();
+      end
+      soak_held[c] = 1;
+    end
+
+    // seeds lost to a reset, then every count
+    for (c = 0; c < NUM_CLASSES; c++) begin
+      if (plan[c] == PLAN_KEEP && (!soak_regs_valid[c] || rng.chance(25))) soak_write_seed(c);
+    end
+    for (c = 0; c < NUM_CLASSES; c++) begin
+      if (plan[c] != PLAN_KEEP || !soak_regs_valid[c] || rng.chance(25)) soak_write_count(c);
+      soak_regs_valid[c] = 1;
+    end
+    soak_loading = 0;
+    $display("[%s] round %0d: load took %0d cycles", test_name, soak_rounds,
+             longint'(tb_if.cycle) - start);
+  endtask
+
+  // Pilots and entries of every class, counts and seeds, against what was
+  // written
+  task automatic soak_readback();
+    int c;
+    int n;
+    int reads;
+
+    reads = rng.range(2, 8);
+    for (int k = 0; k < reads; k++) begin
+      c = rng.below(NUM_CLASSES);
+      n = macl_sig_table_count(c);
+      if (rng.chance(40)) regs.read_pilot(c, rng.below(CAPACITY[c] / 4));
+      else regs.read_entry(c, (n > 0 && rng.chance(80)) ? rng.below(n) : rng.below(CAPACITY[c]));
+      soak_readbacks++;
+    end
+    c = rng.below(NUM_CLASSES);
+    regs.check_reg(count_addr(c));
+    regs.check_reg(seed_addr(c, 0));
+    regs.check_reg(seed_addr(c, 1));
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Traffic
+  // ------------------------------------------------------------------------
+  // Signature that ends at a random offset, in a chosen lane, at the first
+  // possible offset or at the last byte
+  function automatic int soak_end_offset(int length, int size);
+    int lane;
+    int first;
+    int last;
+    int r;
+
+    r = rng.below(100);
+    if (r < 15) return length - 1;
+    if (r < 30) return size - 1;
+    if (r < 60) begin
+      lane  = rng.below(BEAT_BYTES);
+      first = (length - 1 - lane > 0) ? (length - 1 - lane + BEAT_BYTES - 1) / BEAT_BYTES : 0;
+      last  = (size - 1 - lane >= 0) ? (size - 1 - lane) / BEAT_BYTES : -1;
+      if (first <= last) return BEAT_BYTES * rng.range(first, last) + lane;
+    end
+    return rng.range(length - 1, size - 1);
+  endfunction
+
+  function automatic void soak_plant(ref byte unsigned bytes[$], input int hits, int near);
+    int c;
+    int s;
+    int e;
+    int index;
+    int length;
+
+    for (int h = 0; h < hits + near; h++) begin
+      if (soak_stale_count > 0 && rng.chance(8)) begin
+        s = rng.below(soak_stale_count);
+        length = soak_stale_len[s];
+        if (length > bytes.size()) continue;
+        e = soak_end_offset(length, bytes.size());
+        for (int p = 0; p < length; p++) bytes[e-length+1+p] = soak_stale[s][p];
+        soak_stale_planted++;
+        continue;
+      end
+      c = pick_class(bytes.size());
+      if (c < 0) return;
+      index  = rng.below(sig_count[c]);
+      length = sig_len[c][index];
+      if (length > bytes.size()) continue;
+      e = soak_end_offset(length, bytes.size());
+      embed(bytes, c, index, e, (h < hits) ? -1 : rng.below(length));
+    end
+  endfunction
+
+  function automatic macl_sig_packet soak_packet();
+    byte unsigned                    bytes    [$];
+    macl_sig_packet                  p;
+    logic           [BEAT_BYTES-1:0] keep;
+    int                              length;
+    int                              r;
+    int                              alphabet;
+    int                              b;
+    int                              c;
+
+    r = rng.below(1000);
+    if (soak_oversize_left > 0 && r < 5) begin
+      soak_oversize_left--;
+      case (rng.below(
+          4
+      ))
+        0: length = 65535;
+        1: length = 65536;
+        2: length = 65537;
+        default: length = rng.range(65538, 66000);
+      endcase
+      if (length > 65535) soak_oversize_sent++;
+    end else if (r < 50) length = 0;
+    else if (r < 150) length = rng.range(1, 8);
+    else if (r < 350) length = rng.range(9, 40);
+    else if (r < 800) length = rng.range(41, 200);
+    else length = rng.range(201, 400);
+
+    r = rng.below(100);
+    alphabet = (r < 75) ? 0 : (r < 85) ? 1 : (r < 93) ? 3 : 2;
+    fill_random(bytes, length, alphabet);
+    if (length > 400) soak_plant(bytes, rng.below(60), rng.below(20));
+    else soak_plant(bytes, rng.below(length / 10 + 2), rng.below(length / 20 + 2));
+    if (length > 65000) begin
+      for (int e = 65530; e < length && e <= 65537; e++) begin
+        c = pick_class(length);
+        if (c >= 0 && rng.chance(60)) embed(bytes, c, rng.below(sig_count[c]), e);
+      end
+    end
+    p = make_packet(bytes, rng.chance(25));
+
+    // framing errors on one or two beats
+    if (rng.chance(7)) begin
+      soak_framing_sent++;
+      for (int k = 0; k < (rng.chance(25) ? 2 : 1); k++) begin
+        b = rng.below(p.beats());
+        if (b < p.beats() - 1) begin
+          do keep = BEAT_BYTES'(rng.next32()); while (keep == '1);
+        end else begin
+          do keep = BEAT_BYTES'(rng.next32()); while (contiguous(keep));
+        end
+        p.keep[b] = keep;
+        for (int i = 0; i < BEAT_BYTES; i++) if (!keep[i]) p.data[b][i] = 8'(rng.next32());
+      end
+    end
+
+    // idle cycles inside the packet
+    if (rng.chance(20)) begin
+      for (int k = 1; k < p.beats(); k++) p.gap[k] = rng.chance(25) ? rng.range(1, 8) : 0;
+    end
+    return p;
+  endfunction
+
+  // ------------------------------------------------------------------------
+  // Register traffic
+  // ------------------------------------------------------------------------
+  function automatic int unsigned soak_counter(bit [11:0] addr);
+    case (addr)
+      REG_PACKETS: return sb.packets;
+      REG_MATCHES: return sb.match_count;
+      default:     return sb.framing;
+    endcase
+  endfunction
+
+  // A counter or sticky bit read while events flow must lie between its
+  // values before and after the read. The lower bound is taken two cycles
+  // ahead of the request, so that an event handed over just before it is
+  // counted whatever the counter's own delay.
+  task automatic soak_bounded_read(bit [11:0] addr);
+    bit          [31:0] data;
+    int unsigned        low;
+    int unsigned        high;
+    bit          [ 1:0] sticky_low;
+    bit          [ 1:0] sticky_high;
+
+    low = soak_counter(addr);
+    sticky_low = {sb.sticky_oversize, sb.sticky_framing};
+    wait_cycles(2);
+    regs.read(addr, data);
+    high = soak_counter(addr);
+    sticky_high = {sb.sticky_oversize, sb.sticky_framing};
+    soak_bounded_reads++;
+    if (addr == REG_ERR_STATUS) begin
+      if ((data[1:0] & sticky_low) != sticky_low || (data[1:0] & ~sticky_high) != 0) begin
+        port_errors++;
+        $display("[%0t] REGISTER ERROR: ERR_STATUS %h under traffic, bits 1:0 between %b and %b",
+                 $time, data, sticky_low, sticky_high);
+      end
+    end else if (data < low || data > high) begin
+      port_errors++;
+      $display("[%0t] REGISTER ERROR: read %h under traffic: %0d, expected %0d to %0d", $time,
+               addr, data, low, high);
+    end
+  endtask
+
+  task automatic soak_decode_noise();
+    bit [11:0] unmapped[] = '{
+        12'h014,
+        12'h01C,
+        12'h02C,
+        12'h03C,
+        12'h04C,
+        12'h068,
+        12'h07C,
+        12'h084,
+        12'h09C,
+        12'h0C8,
+        12'h0DC,
+        12'h108,
+        12'h400,
+        12'hFFC
+    };
+    bit [11:0] read_only[] = '{
+        REG_ID,
+        REG_STATUS,
+        REG_PACKETS,
+        REG_MATCHES,
+        REG_FRAMING,
+        REG_CAPACITY0,
+        REG_RB_BYTES0 + 12'h8,
+        REG_RB_META,
+        REG_RB_PILOT
+    };
+    bit [31:0] data;
+
+    case (rng.below(
+        5
+    ))
+      0: regs.read(unmapped[rng.below(unmapped.size())], data);
+      1: regs.write(unmapped[rng.below(unmapped.size())], rng.next32(), 4'(rng.next32()));
+      2: regs.write(read_only[rng.below(read_only.size())], rng.next32());
+      3: begin
+        if (rng.chance(50)) regs.read(REG_TBL_CMD, data);
+        else regs.write(REG_TBL_CMD, rng.next32(), 4'(rng.range(0, 14)));
+      end
+      default: regs.read(12'(4 * rng.below(66)) + 12'(rng.range(1, 3)), data);
+    endcase
+  endtask
+
+  // Table, count and seed accesses while enabled, each refused
+  task automatic soak_guarded_noise();
+    bit [31:0] data;
+    int        c;
+
+    c = rng.below(NUM_CLASSES);
+    soak_refused_running++;
+    case (rng.below(
+        6
+    ))
+      0: regs.write(REG_TBL_CMD, tbl_cmd(c, 0, rng.below(CAPACITY[c] / 4), rng.below(2)));
+      1: regs.write(REG_TBL_CMD, tbl_cmd(c, 1, rng.below(CAPACITY[c]), rng.below(2)));
+      2: regs.read(count_addr(c), data);
+      3: regs.write(count_addr(c), rng.below(CAPACITY[c] + 1), 4'(rng.range(1, 15)));
+      4: regs.read(seed_addr(c, rng.below(2)), data);
+      default: regs.write(seed_addr(c, rng.below(2)), rng.next32(), 4'(rng.range(1, 15)));
+    endcase
+  endtask
+
+  task automatic soak_running_noise();
+    bit [31:0] data;
+    bit [11:0] plain[] = '{
+        REG_ID,
+        REG_CTRL,
+        REG_STATUS,
+        REG_IRQ_ENABLE,
+        REG_CAPACITY0,
+        REG_CAPACITY0 + 12'h4,
+        REG_CAPACITY0 + 12'h8,
+        REG_STAGE_BYTES0 + 12'h4,
+        REG_STAGE_BYTES0 + 12'h1C,
+        REG_STAGE_META,
+        REG_STAGE_PILOT,
+        REG_RB_BYTES0,
+        REG_RB_BYTES0 + 12'h14,
+        REG_RB_META,
+        REG_RB_PILOT
+    };
+    bit [11:0] counters[] = '{REG_PACKETS, REG_MATCHES, REG_FRAMING, REG_ERR_STATUS};
+    int r;
+
+    r = rng.below(100);
+    if (r < 30) soak_bounded_read(counters[rng.below(counters.size())]);
+    else if (r < 42) regs.read(plain[rng.below(plain.size())], data);
+    else if (r < 50)
+      regs.write(REG_STAGE_BYTES0 + 12'(4 * rng.below(STAGE_WORDS + 2)), rng.next32(),
+                 4'(rng.next32()));
+    else if (r < 57)
+      regs.write(REG_IRQ_ENABLE, rng.next32() & (rng.chance(40) ? ~regs.err_expected() : '1),
+                 4'(rng.next32()));
+    else if (r < 63) regs.write(REG_ERR_STATUS, rng.next32() & ~32'h3, 4'(rng.next32()));
+    else if (r < 66) regs.write(REG_CTRL, rng.next32() | 32'h1, 4'(rng.next32()) | 4'h1);
+    else if (r < 74 && regs.state == regs.STATE_RUNNING) soak_guarded_noise();
+    else if (r < 79) soak_decode_noise();
+    else wait_cycles(rng.range(1, 60));
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Rounds
+  // ------------------------------------------------------------------------
+  task automatic soak_profile();
+    int unsigned ready[] = '{100, 100, 95, 80, 50, 25, 12};
+    int unsigned stall[] = '{0, 0, 1, 3, 8};
+    int unsigned inner[] = '{0, 0, 3, 15, 40};
+    int unsigned outer[] = '{0, 0, 1, 4, 20};
+
+    mon.ready_percent      = ready[rng.below(ready.size())];
+    mon.stall_percent      = stall[rng.below(stall.size())];
+    mon.stall_max          = rng.chance(50) ? 8 : 150;
+    drv.inner_idle_percent = inner[rng.below(inner.size())];
+    drv.outer_gap_max      = outer[rng.below(outer.size())];
+    axi.max_delay          = rng.range(0, 4);
+    $display(
+        "[%s] round %0d: event ready %0d%%, stalls %0d%% up to %0d, idle inside %0d%%, gaps up to %0d",
+        test_name, soak_rounds, mon.ready_percent, mon.stall_percent, mon.stall_max,
+        drv.inner_idle_percent, drv.outer_gap_max);
+  endtask
+
+  // Traffic with register accesses, then a stop: either inside a packet, or
+  // once every event is out, where the counters are read exactly
+  task automatic soak_traffic_and_stop();
+    int packets;
+    int stop_at;
+    bit stop_inside;
+
+    soak_profile();
+    packets = rng.chance(5) ? 0 : rng.range(30, 160);
+    for (int i = 0; i < packets; i++) send(soak_packet());
+    stop_inside = rng.chance(60);
+    stop_at = rng.below(packets);
+    forever begin
+      if (stop_inside && drv.in_packet && drv.q.size() <= stop_at) break;
+      if (drv.idle() && !drv.presenting && !drv.in_packet && (stop_inside || sb.outstanding() == 0))
+        break;
+      soak_running_noise();
+    end
+
+    if (stop_inside) begin
+      regs.write(REG_CTRL, 32'h0, 4'hF, rng.chance(50));
+      drv.check_closed = 1;
+      if (drv.in_packet) soak_inside_stops++;
+
+      // ENABLE set again before STOPPED rises, and traffic goes on
+      if (rng.chance(20)) begin
+        wait_cycles(rng.below(30));
+        drv.check_closed = 0;
+        regs.start();
+        soak_reenables++;
+        repeat (rng.range(1, 20)) soak_running_noise();
+        regs.write(REG_CTRL, 32'h0);
+        drv.check_closed = 1;
+      end
+      regs.stop();
+    end else begin
+      wait_cycles(rng.range(0, 40));
+      check_counters();
+      if (rng.chance(50)) regs.write(REG_ERR_STATUS, rng.next32() | 32'h3);
+      stop_matcher();
+      soak_quiet_stops++;
+    end
+  endtask
+
+  task automatic soak_round();
+    soak_plan_e plan[NUM_CLASSES];
+
+    soak_rounds++;
+    soak_plan_sets(plan);
+    soak_load(plan);
+    cache_set();
+    soak_readback();
+    if (macl_sig_table_count(
+            0
+        ) == 0 || macl_sig_table_count(
+            1
+        ) == 0 || macl_sig_table_count(
+            2
+        ) == 0)
+      soak_empty_rounds++;
+    enable_matcher();
+    soak_traffic_and_stop();
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Resets
+  // ------------------------------------------------------------------------
+  task automatic soak_wait_until_traffic(longint limit);
+    while (!(sb.outstanding() > 0 && !drv.idle()) && longint'(tb_if.cycle) < limit)
+      @(posedge clk_i);
+  endtask
+
+  task automatic soak_reset_trigger();
+    longint limit;
+
+    soak_reset_mode = rng.below(4);
+    limit = longint'(tb_if.cycle) + 80000;
+    case (soak_reset_mode)
+      0: begin
+        soak_wait_until_traffic(limit);
+        wait_cycles(rng.below(400));
+      end
+      1: begin
+        while (!soak_loading && longint'(tb_if.cycle) < limit) @(posedge clk_i);
+        wait_cycles(rng.below(4000));
+      end
+      2: begin
+        while (regs.state != regs.STATE_UNKNOWN && longint'(tb_if.cycle) < limit) @(posedge clk_i);
+        wait_cycles(rng.below(40));
+      end
+      default: wait_cycles(rng.range(200, 25000));
+    endcase
+    @(posedge clk_i);
+    soak_fired = 1;
+  endtask
+
+  // The state after a reset, against the reset values of the specification,
+  // with an access in the first cycle out of reset
+  task automatic soak_reset();
+    bit    [31:0] data;
+    string        phase;
+
+    phase = soak_loading ? "table load" : (regs.state == regs.STATE_RUNNING) ? "traffic" :
+        (regs.state == regs.STATE_UNKNOWN) ? "stopping" : "stopped";
+    $display(
+        "[%s] reset %0d at cycle %0d (trigger %0d) during %s: %0d events outstanding, %0d packets waiting, inside a packet %0b",
+        test_name, soak_resets + 1, tb_if.cycle, soak_reset_mode, phase, sb.outstanding(),
+        drv.q.size(), drv.in_packet);
+    axi.drive_idle();
+    if (soak_cmd_open) begin
+      if (soak_cmd_entry) regs.entry_table[soak_cmd_cls].delete(soak_cmd_index);
+      else regs.pilot_table[soak_cmd_cls].delete(soak_cmd_index);
+      soak_cmd_open = 0;
+    end
+    foreach (soak_regs_valid[c]) soak_regs_valid[c] = 0;
+    soak_loading = 0;
+    soak_packets_total += sb.packets;
+    soak_matches_total += sb.match_count;
+    soak_framing_total += sb.framing;
+    soak_resets++;
+
+    apply_reset(rng.range(1, 8), rng.range(1, 4));
+    drv.check_closed = 1;
+    foreach (regs.rb_bytes[k]) regs.rb_bytes[k] = '0;
+    regs.rb_meta = '0;
+    regs.rb_pilot = '0;
+    regs.rb_entry_known = 1;
+    regs.rb_pilot_known = 1;
+
+    case (rng.below(
+        4
+    ))
+      0: begin
+        regs.read(REG_ID, data, 1);
+        if (axi.ar_edge != leave_edge + 2) begin
+          port_errors++;
+          $display("[%0t] RESET ERROR: read accepted at edge %0d, ready rises at %0d", $time,
+                   axi.ar_edge, leave_edge + 2);
+        end
+      end
+      1: begin
+        regs.write(REG_IRQ_ENABLE, rng.next32(), 4'hF, 1);
+        if (axi.aw_edge != leave_edge + 2 || axi.w_edge != leave_edge + 2) begin
+          port_errors++;
+          $display("[%0t] RESET ERROR: write accepted at edges %0d/%0d, ready rises at %0d", $time,
+                   axi.aw_edge, axi.w_edge, leave_edge + 2);
+        end
+      end
+      2: regs.read(REG_STATUS, data, 1);
+      default: ;
+    endcase
+    if (rng.chance(50)) send(soak_packet());
+    check_reset_values();
+    for (int k = 0; k < STAGE_WORDS; k++) regs.check_reg(REG_RB_BYTES0 + 12'(4 * k));
+    regs.check_reg(REG_RB_META);
+    regs.check_reg(REG_RB_PILOT);
+  endtask
+
+  // ------------------------------------------------------------------------
+  // Test
+  // ------------------------------------------------------------------------
+  task automatic test_soak(bit with_resets);
+    longint budget;
+
+    if (!$value$plusargs("SOAK_CYCLES=%d", budget)) budget = 90000;
+    soak_oversize_left = 2;
+    foreach (regs.rb_bytes[k]) regs.rb_bytes[k] = '0;
+    regs.rb_meta = '0;
+    regs.rb_pilot = '0;
+    regs.rb_entry_known = 1;
+    regs.rb_pilot_known = 1;
+    soak_irq_watch = 1;
+    regs.write(REG_IRQ_ENABLE, rng.next32());
+    soak_end = longint'(tb_if.cycle) + budget;
+
+    if (with_resets) begin
+      while (longint'(tb_if.cycle) < soak_end) begin
+        soak_fired = 0;
+        fork
+          begin
+            fork
+              while (longint'(tb_if.cycle) < soak_end) soak_round();
+              soak_reset_trigger();
+            join_any
+            disable fork;
+          end
+        join
+        if (soak_fired) soak_reset();
+      end
+    end else begin
+      while (longint'(tb_if.cycle) < soak_end) soak_round();
+    end
+
+    // a reset at the end of the budget leaves counts to restore
+    foreach (soak_held[c]) if (!soak_held[c] || !soak_regs_valid[c]) soak_fired = 1;
+    if (soak_fired) soak_round();
+
+    // last packets with the tables of the last round
+    check(regs.state == regs.STATE_STOPPED, "soak did not end stopped");
+    cache_set();
+    enable_matcher();
+    for (int i = 0; i < 10; i++) send(soak_packet());
+    drain();
+    check_counters();
+    stop_matcher();
+    soak_readback();
+    soak_irq_watch = 0;
+    check_irq("end of the soak");
+
+    soak_packets_total += sb.packets;
+    soak_matches_total += sb.match_count;
+    soak_framing_total += sb.framing;
+    $display(
+        "[%s] %0d rounds, plans keep %0d new %0d rebuild %0d empty %0d, %0d full loads, %0d rounds with an empty class",
+        test_name, soak_rounds, soak_plan_count[PLAN_KEEP], soak_plan_count[PLAN_NEW],
+        soak_plan_count[PLAN_REBUILD], soak_plan_count[PLAN_EMPTY], soak_full_loads,
+        soak_empty_rounds);
+    $display(
+        "[%s] %0d stops inside a packet, %0d stops when quiet, %0d enables while stopping, %0d resets",
+        test_name, soak_inside_stops, soak_quiet_stops, soak_reenables, soak_resets);
+    $display(
+        "[%s] %0d packets, %0d matches, %0d framing errors handed over (%0d sent), %0d oversize sent, %0d stale signatures planted",
+        test_name, soak_packets_total, soak_matches_total, soak_framing_total, soak_framing_sent,
+        soak_oversize_sent, soak_stale_planted);
+    $display(
+        "[%s] %0d bounded counter reads, %0d table reads, %0d accesses refused while running, irq_o checked in %0d cycles (%0d high)",
+        test_name, soak_bounded_reads, soak_readbacks, soak_refused_running, soak_irq_checks,
+        soak_irq_high);
+
+    // enough of every kind of stimulus to make the run count
+    check(soak_rounds >= 3, "fewer than three rounds");
+    check(soak_matches_total >= 200, "fewer than 200 matches");
+    check(soak_framing_total >= 5, "fewer than five framing errors");
+    check(soak_bounded_reads >= 20, "fewer than 20 counter reads under traffic");
+    check(soak_irq_checks >= 2000 && soak_irq_high >= 100, "irq_o too rarely checked");
+    check(soak_plan_count[PLAN_NEW] + soak_plan_count[PLAN_REBUILD] >= 3, "too few reloads");
+    if (with_resets) check(soak_resets >= 2, "fewer than two resets");
+  endtask
+
+  // --------------------------------------------------------------------------
   // Dispatcher
   // --------------------------------------------------------------------------
   task automatic run_test(string name);
@@ -1791,6 +2762,8 @@ module tb_sig;
       "garbage_tables":     test_garbage_tables();
       "partial_sets":       test_partial_sets();
       "stopped_rise":       test_stopped_rise();
+      "soak":               test_soak(0);
+      "soak_reset":         test_soak(1);
       default:              fail($sformatf("unknown test %s", name));
     endcase
   endtask

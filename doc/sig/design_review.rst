@@ -12,6 +12,12 @@ budgets) and checked the hash construction numerically by building tables for
 structured and random sets. The plan was fixed for every finding, and the
 architecture and interface specifications describe the fixed design.
 
+Once the matcher passed its tests, the RTL of the front end, index, verify,
+events, register block and top level was read line by line against the
+interface specification by a designer who wrote none of it. Rows 4 on give
+its findings, including cases that were worked through and found to hold.
+The hash unit was left out of this reading.
+
 2 Findings
 ==========
 
@@ -40,6 +46,47 @@ names are bench:test:seed as registered in the make fragments.
        and a count write with enable set and no traffic              SLVERR otherwise. Readback has its own registers.
        was taken as idle, so the next packet used pilots
        built for another count.
+   4   A read arrives while a write has its address taken  Low       None in the RTL. Wording proposed for the           No test yet holds the write data back while a
+       but not yet its data. The register block serves               interface specification, Section 9.1: a write is    read waits.
+       the read first, because it counts a write as                  waiting once both its address and its data have
+       waiting only once its address and data are both               been taken.
+       held. The specification does not say when a write
+       is waiting.
+   5   An end event with framing_err is handed over in     Low       None in the RTL. Wording proposed for Section 9.3:  No test places the two in one cycle yet.
+       the cycle in which software writes 1 to                       an error in the cycle of a write that clears its
+       ERR_STATUS.FRAMING. The register block keeps the              bit leaves the bit set.
+       bit set, and the interrupt with it, because a new
+       error is applied after the clear. The
+       specification does not say which wins.
+   6   A TBL_CMD write sets bit 11, just above INDEX,      Low       None in the RTL. Wording proposed for Section 9.4:  No test sets the unused bits yet.
+       with INDEX below the limit. The register block                bits of TBL_CMD outside these fields are ignored.
+       ignores every bit outside the fields and runs the
+       command. The specification does not say whether
+       such bits are ignored or refused.
+   7   The top level was not in the Verible format of the  Low       Formatted with verible-verilog-format. The logic    make lint; the sig bench tests.
+       other units, against the house style.                         is unchanged.
+   8   The register block gave the capacity check, the     Low       Left as it is. Thirteen rows of the mutant table    Not applicable, as nothing was changed.
+       class tables, the strobes and the response codes              are tied to lines of this file by number and text,
+       literal widths instead of named ones.                         and the edit would drop them.
+   9   At one beat per cycle with the event port ready, a  None      None needed. The slack of 16 in the interface       sig_events:throughput:7 and :8 (largest
+       run whose events exceed its beats by exactly 16               specification is exact.                             backlog exactly 16, no stall),
+       was worked through the credit loop. At the worst                                                                  sig_events:overslack:9, sig:slack_burst:129.
+       edge 14 beats lie between I0 and C2 and 17 records
+       hold events not yet sent, which leaves one of the
+       32 credits, so intake never stalls. A run with one
+       event more can stall it.
+   10  A COUNT write followed by ENABLE. The index unit    None      None needed.                                        sig_index:counts:4, sig:disable_reload:116;
+       reduces with a registered copy of the count, one                                                                  assertions ConfigHeldWhileRunning_A and
+       cycle behind the register. The copy settles at                                                                    CountOnlyWhenIdle_A.
+       least two cycles before the earliest ENABLE write
+       can take effect, and counts change only while
+       stopped, so no lookup sees a stale count.
+   11  A reset in mid-packet with random initial state.    None      None needed. Only the datapath and these qualified  frontend:reset:7 and :8,
+       The front end does not reset the first, last and              flags are left without reset.                       sig:reset_traffic:121, sig:random_init:123 and
+       keep flags of stage I0, but it reads them only                                                                    :124.
+       under the beat valid, which is reset, and the
+       first beat after reset starts a packet and clears
+       the history.
    ==  ==================================================  ========  ==================================================  ==============================================
 
 3 Checked and found to hold
@@ -54,3 +101,15 @@ of each multiply, the CRC trees, the 256-bit masked compare and the event pick
 each fit one stage, and 14 nominal stages fit within 16. At most one match
 per class can end at one offset, and 31 bytes of history suffice for a
 32-byte signature ending in lane 0.
+
+The reading of the RTL found these rules implemented as specified: the
+framing check, the packet length and its saturation, the last matching offset
+of 65,534 and the valid length of every lane, the bucket, displacement and
+range reduction of the index with the gate on a count of 0, the compare of
+B[0] to B[len-1] under the length check, the event order and the end event
+with its saturating match count, the credit count and the stopped state, every
+register address and strobe rule, the refusals in their specified order, the
+wrapping counters, the sticky error bits, the interrupt timing, and the reset
+values with every port closed in reset. Every unit carries assertions on its
+handshakes, FIFOs and invariants, resets its control state, and has neither a
+divide on signals nor a loop over a RAM.

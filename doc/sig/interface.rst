@@ -370,7 +370,9 @@ writable register, and the bytes not strobed keep their value. A write to
 TBL_CMD must strobe all four bytes. Reads of unused bits return 0.
 
 The block serves one AXI request at a time. When a read and a write are both
-waiting, the write is served first. The B response of a write comes only
+waiting, the write is served first. A write is waiting once both its address
+and its data have been taken, and a read that arrives while only one of them
+has been taken is served first. The B response of a write comes only
 after its effect is complete, so a read or a command issued after the B
 response sees it. In particular, after the B response of a TBL_CMD read the
 readback registers hold the new data, and after the B response of a TBL_CMD
@@ -431,7 +433,8 @@ readback registers read 0 after reset until the first table read.
 9.3 Error and interrupt bits
 ----------------------------
 
-ERR_STATUS bits stay set until software writes 1 to them. ``irq_o`` is high
+ERR_STATUS bits stay set until software writes 1 to them. An error in the
+cycle of a write that clears its bit leaves the bit set. ``irq_o`` is high
 in the cycle after any bit is set in both ERR_STATUS and IRQ_ENABLE, and low
 in the cycle after none is.
 
@@ -460,6 +463,8 @@ Bits   Field   Meaning
 16     TABLE   0 pilot table, 1 entry table
 24     READ    1 reads copy 0 into the readback registers, 0 writes the staged word
 ====== ======= ==================================================================
+
+Bits of TBL_CMD outside these fields are ignored.
 
 A pilot write stores STAGE_PILOT in every copy of the class's pilot table at
 the bucket INDEX. An entry write stores STAGE_BYTES0 to STAGE_BYTES7 (bytes

@@ -6,6 +6,9 @@
 SHELL     := /bin/bash
 BUILD     ?= build
 JOBS      ?= $(shell nproc)
+# A sub-make that runs steps side by side joins the jobserver of a parallel
+# make, or else starts one of its own with JOBS slots
+PARALLEL   = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys
@@ -40,6 +43,13 @@ SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique -O3 \
              --coverage-line --coverage-user dv/coverage/coverage.vlt \
              --output-split 20000 -j $(JOBS) $(SIM_CXX)
+
+# A mutant row rebuilds its whole bench after a one-line change, which alters
+# a few of the C++ files only. Verilator groups its files into one per build
+# job unless told not to, and such a group would miss in ccache.
+ifdef MUTANT_BUILD
+SIM_FLAGS += --output-groups 0
+endif
 
 .PHONY: all lint test coverage elab synth pnr mutants clean
 all: lint test elab
@@ -90,24 +100,48 @@ coverage:
 # Lint: Verilator -Wall and slang on each shipped file list, C syntax of the
 # register header that no test includes
 # ----------------------------------------------------------------------------
-lint:
+# Each step is a target of its own, so that a parallel make runs them side by
+# side.
+LINT_STEPS := lint-top-verilator lint-top-slang lint-regfile-verilator lint-ram-verilator \
+              lint-models-slang lint-sig-verilator lint-sig-slang lint-sig-header
+.PHONY: $(LINT_STEPS)
+lint: $(LINT_STEPS)
+
+lint-top-verilator:
 	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(RTL_F) --top-module macl_top
+lint-top-slang:
 	$(SLANG) -q --top macl_top -f $(RTL_F)
+lint-regfile-verilator:
 	$(VERILATOR) --lint-only -Wall $(WAIVERS) +incdir+rtl/include -f $(MODELS_F) --top-module fakeregfile_64x64
+lint-ram-verilator:
 	$(VERILATOR) --lint-only -Wall $(WAIVERS) +incdir+rtl/include -f $(MODELS_F) --top-module fakeram7_2048x39
+lint-models-slang:
 	$(SLANG) -q -I rtl/include -f $(MODELS_F)
+lint-sig-verilator:
 	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(SIG_F) --top-module macl_sig_top
+lint-sig-slang:
 	$(SLANG) -q --top macl_sig_top -f $(SIG_F)
+lint-sig-header:
 	$(CC) -std=c99 -Wall -Wextra -Wpedantic -Werror -fsyntax-only -x c sw/macl_sig_regs.h
 
 # ----------------------------------------------------------------------------
 # Elaboration in Yosys: shipped and formal-size builds of both blocks
 # ----------------------------------------------------------------------------
-elab:
+ELAB_STEPS := elab-top-formal elab-top-shipped elab-sig-formal elab-sig-shipped
+.PHONY: $(ELAB_STEPS)
+elab: $(ELAB_STEPS)
+
+elab-top-formal:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/formal.log -c syn/elab.tcl -- macl_top formal
+elab-top-shipped:
+	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/shipped.log -c syn/elab.tcl -- macl_top shipped
+elab-sig-formal:
+	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/sig_formal.log -c syn/elab.tcl -- macl_sig_top formal
+elab-sig-shipped:
+	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/sig_shipped.log -c syn/elab.tcl -- macl_sig_top shipped
 
 # ----------------------------------------------------------------------------

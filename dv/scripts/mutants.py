@@ -9,9 +9,11 @@
 import concurrent.futures
 import os
 import re
+import select
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 BUILD_TIMEOUT = 3600
@@ -222,12 +224,15 @@ def prove(row, copy, block):
     return ("EQUIVALENT", proof) if proved else ("SURVIVED", f"{proof} fails")
 
 
-def run_base(bench, tests, build, jobs):
+def run_base(bench, tests, build, jobs, built, done):
     """Build one bench on an unmutated copy and run the tests that the rows name."""
     start = time.time()
     copy = os.path.join(build, "base")
     reason = build_bench(copy, bench, jobs)
     times = {"build": time.time() - start}
+    with built:
+        done.add(bench)
+        built.notify_all()
     results = {}
     for test in tests:
         start = time.time()
@@ -284,6 +289,49 @@ def run_row(row, build, jobs, block):
     return outcome, times
 
 
+class Slots:
+    """Job slots of the make jobserver in MAKEFLAGS, or a fixed count without one."""
+
+    def __init__(self, count):
+        # The make recipe that started this script holds one slot, which the
+        # first task takes. Every further task reads a token from the fifo
+        # and writes the same byte back when it ends.
+        auth = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.fifo = os.open(auth.group(1), os.O_RDWR | os.O_NONBLOCK) if auth else None
+        self.own = 1 if self.fifo is not None else count
+        self.ready = threading.Condition()
+
+    def take(self):
+        while True:
+            with self.ready:
+                if self.own:
+                    self.own -= 1
+                    return None
+                if self.fifo is None:
+                    self.ready.wait()
+                    continue
+            if select.select([self.fifo], [], [], 1)[0]:
+                try:
+                    return os.read(self.fifo, 1)
+                except BlockingIOError:
+                    pass
+
+    def give(self, token):
+        if token:
+            os.write(self.fifo, token)
+            return
+        with self.ready:
+            self.own += 1
+            self.ready.notify()
+
+
+def in_slot(slots, token, task, *args):
+    try:
+        return task(*args)
+    finally:
+        slots.give(token)
+
+
 def show(times):
     return " ".join(f"{key} {value:.0f} s" for key, value in times.items())
 
@@ -311,16 +359,41 @@ def run(tree_build, only, parallel, jobs):
     base_copy = os.path.join(build, "base")
     copy_tree(base_copy)
 
-    # Every test must pass on the unmutated copy for a kill to count. The
-    # proofs and the top-level benches take longest and start first.
+    # Every test must pass on the unmutated copy for a kill to count. Each
+    # task waits for a free slot before it starts, so the order below holds:
+    # the unmutated top-level benches first, then the rows on them, then the
+    # proofs and the rest.
     counts = {}
     results = []
-    with concurrent.futures.ThreadPoolExecutor(parallel) as pool:
-        order = sorted(tests, key=lambda bench: bench not in TOP_LEVEL)
-        checks = {bench: pool.submit(run_base, bench, tests[bench], build, jobs) for bench in order}
-        ordered = sorted(rows, key=lambda row: (not row[5].startswith("eqy:"),
-                                                row[5].split(":")[0] not in TOP_LEVEL))
-        futures = {pool.submit(run_row, row, build, jobs, block_of(row)): row for row in ordered}
+    slots = Slots(parallel)
+    order = sorted(tests, key=lambda bench: bench not in TOP_LEVEL)
+    ordered = sorted(rows, key=lambda row: (row[5].split(":")[0] not in TOP_LEVEL,
+                                            not row[5].startswith("eqy:")))
+    with concurrent.futures.ThreadPoolExecutor(max(1, len(order) + len(ordered))) as pool:
+        built = threading.Condition()
+        done = set()
+        checks = {}
+        for bench in order:
+            checks[bench] = pool.submit(in_slot, slots, slots.take(), run_base, bench,
+                                        tests[bench], build, jobs, built, done)
+
+        # A row waits for the unmutated build of its bench, whose objects
+        # ccache then serves to the row's own build
+        def ready(row):
+            bench = row[5].split(":")[0]
+            return bench not in tests or bench in done
+
+        futures = {}
+        pending = list(ordered)
+        while pending:
+            with built:
+                built.wait_for(lambda: any(ready(row) for row in pending))
+            token = slots.take()
+            with built:
+                row = next(row for row in pending if ready(row))
+            pending.remove(row)
+            future = pool.submit(in_slot, slots, token, run_row, row, build, jobs, block_of(row))
+            futures[future] = row
         baseline = {}
         for bench in order:
             outcome, times = checks[bench].result()
@@ -345,7 +418,10 @@ def run(tree_build, only, parallel, jobs):
     passed = counts.get("KILLED", 0) + counts.get("EQUIVALENT", 0)
     failed = len(rows) - passed - counts.get("WAIVED", 0)
     print(" ".join(f"{counts[k]} {k.lower()}" for k in sorted(counts)))
-    print(f"wall time {time.time() - begin:.0f} s, {parallel} rows at a time, {jobs} build jobs each")
+    if slots.fifo is None:
+        print(f"wall time {time.time() - begin:.0f} s, {parallel} rows at a time, {jobs} build jobs each")
+    else:
+        print(f"wall time {time.time() - begin:.0f} s, rows in the slots of the make jobserver")
     print(f"{passed} passed, {failed} failed")
     return failed == 0
 

@@ -50,10 +50,13 @@ for t in "${selected[@]}"; do
   rm -f "$build/logs/${bench}_${test}_${seed}.log.status"
 done
 
-# The full-size benches take longest to compile, so their builds are started
-# first. Every compile and every test takes its slot from the one make, which
-# runs each test as soon as its own bench is built.
-first="upd top top_macro engine_med"
+# The benches with the longest builds and test lists start first. Every
+# compile and every test takes its slot from the one make, which runs each
+# test as soon as its own bench is built. Inside a parallel make, such as the
+# one of .ci/run, that make shares the slots of the outer jobserver.
+first="upd sig top engine_med top_macro upd_small"
+parallel=(-j"$jobs")
+[[ ${MAKEFLAGS:-} == *jobserver-auth* ]] && parallel=()
 targets=()
 for bench in $first ""; do
   for t in "${selected[@]}"; do
@@ -66,7 +69,7 @@ done
 
 start=$(date +%s)
 if [[ ${#targets[@]} -gt 0 ]]; then
-  make --no-print-directory -k -j"$jobs" BUILD="$build" JOBS="$jobs" "${targets[@]}" \
+  make --no-print-directory -k "${parallel[@]}" BUILD="$build" JOBS="$jobs" "${targets[@]}" \
     > "$build/logs/make.log" 2>&1
 fi
 echo "builds and runs took $(($(date +%s) - start)) s"

@@ -1799,6 +1799,7 @@ module tb_sig;
   int unsigned  soak_inside_stops;
   int unsigned  soak_quiet_stops;
   int unsigned  soak_reenables;
+  int unsigned  soak_races;
   int unsigned  soak_resets;
   int unsigned  soak_bounded_reads;
   int unsigned  soak_readbacks;
@@ -2074,7 +2075,7 @@ module tb_sig;
 
     c = rng.below(NUM_CLASSES);
     case (rng.below(
-        8
+        9
     ))
       0: regs.write(REG_TBL_CMD, tbl_cmd(3, rng.below(2), rng.below(2048), rng.below(2)));
       1: regs.write(REG_TBL_CMD, tbl_cmd(c, 0, rng.range(CAPACITY[c] / 4, 2047), rng.below(2)));
@@ -2097,11 +2098,40 @@ module tb_sig;
         else regs.read_entry(c, rng.below(CAPACITY[c]));
       end
       6: soak_decode_noise();
+      7: begin
+        if (rng.chance(50))
+          soak_race(REG_TBL_CMD, tbl_cmd(c, 0, rng.below(CAPACITY[c] / 4), 1), REG_RB_PILOT);
+        else
+          soak_race(REG_TBL_CMD, tbl_cmd(c, 1, rng.below(CAPACITY[c]), 1), rng.chance(50
+                    ) ? REG_RB_META : REG_RB_BYTES0 + 12'(4 * rng.below(STAGE_WORDS)));
+      end
       default: begin
         regs.read(count_addr(c), data);
         regs.read(seed_addr(c, rng.below(2)), data);
       end
     endcase
+  endtask
+
+  // A write and a read offered in the same cycle. The write is served first,
+  // so the read returns what the write left.
+  task automatic soak_race(bit [11:0] write_addr, bit [31:0] value, bit [11:0] read_addr);
+    bit [31:0] data;
+    bit [31:0] expected;
+    bit [31:0] care;
+    bit [ 1:0] resp;
+
+    fork
+      regs.write(write_addr, value, 4'hF, 1);
+      axi.read(read_addr, data, resp, 1);
+    join
+    regs.expect_read(read_addr, regs.quiet(), expected, care);
+    soak_races++;
+    if (resp !== RESP_OKAY || (data & care) !== (expected & care)) begin
+      port_errors++;
+      $display(
+          "[%0t] REGISTER ERROR: read %h offered with a write of %h to %h: %h resp %0d, expected %h (mask %h)",
+          $time, read_addr, value, write_addr, data, resp, expected, care);
+    end
   endtask
 
   // The register predictor compares bits 11:0 of a count write, so a write
@@ -2462,7 +2492,10 @@ module tb_sig;
     else if (r < 66) regs.write(REG_CTRL, rng.next32() | 32'h1, 4'(rng.next32()) | 4'h1);
     else if (r < 74 && regs.state == regs.STATE_RUNNING) soak_guarded_noise();
     else if (r < 79) soak_decode_noise();
-    else wait_cycles(rng.range(1, 60));
+    else if (r < 82) begin
+      if (rng.chance(50)) soak_race(REG_IRQ_ENABLE, rng.next32(), REG_IRQ_ENABLE);
+      else soak_race(REG_STAGE_META, rng.next32(), REG_STAGE_META);
+    end else wait_cycles(rng.range(1, 60));
   endtask
 
   // ------------------------------------------------------------------------
@@ -2547,6 +2580,7 @@ module tb_sig;
         ) == 0)
       soak_empty_rounds++;
     enable_matcher();
+    if (rng.chance(30)) soak_guarded_noise();
     soak_traffic_and_stop();
   endtask
 
@@ -2594,7 +2628,6 @@ module tb_sig;
         "[%s] reset %0d at cycle %0d (trigger %0d) during %s: %0d events outstanding, %0d packets waiting, inside a packet %0b",
         test_name, soak_resets + 1, tb_if.cycle, soak_reset_mode, phase, sb.outstanding(),
         drv.q.size(), drv.in_packet);
-    axi.drive_idle();
     if (soak_cmd_open) begin
       if (soak_cmd_entry) regs.entry_table[soak_cmd_cls].delete(soak_cmd_index);
       else regs.pilot_table[soak_cmd_cls].delete(soak_cmd_index);
@@ -2673,6 +2706,11 @@ module tb_sig;
             disable fork;
           end
         join
+
+        // The simulator drops the pending nonblocking assignments of a process
+        // ended by disable fork, even one that had finished, so the AXI
+        // outputs are driven idle again here.
+        axi.drive_idle();
         if (soak_fired) soak_reset();
       end
     end else begin
@@ -2711,9 +2749,9 @@ module tb_sig;
         test_name, soak_packets_total, soak_matches_total, soak_framing_total, soak_framing_sent,
         soak_oversize_sent, soak_stale_planted);
     $display(
-        "[%s] %0d bounded counter reads, %0d table reads, %0d accesses refused while running, irq_o checked in %0d cycles (%0d high)",
-        test_name, soak_bounded_reads, soak_readbacks, soak_refused_running, soak_irq_checks,
-        soak_irq_high);
+        "[%s] %0d bounded counter reads, %0d table reads, %0d accesses refused while running, %0d reads racing a write, irq_o checked in %0d cycles (%0d high)",
+        test_name, soak_bounded_reads, soak_readbacks, soak_refused_running, soak_races,
+        soak_irq_checks, soak_irq_high);
 
     // enough of every kind of stimulus to make the run count
     check(soak_rounds >= 3, "fewer than three rounds");

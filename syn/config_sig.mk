@@ -39,6 +39,13 @@ endif
 # ----------------------------------------------------------------------------
 # Floorplan
 # ----------------------------------------------------------------------------
+# The hash is mostly XOR trees and the events unit mostly the read and write
+# multiplexers of its record store, so both get a core at 30 %, as the
+# classifier's reduction does. The hash has about 32,000 cells at two-byte
+# beats, past the 30,000 that route in about an hour. Two bytes are the
+# narrowest beat it accepts, and no module inside it closes a stage of its
+# own, so it is laid out whole, within the 40,000 cells that the flow takes.
+#
 # The table units get a fixed die around their macro array (sig_macros.tcl),
 # with room on every side for the registers that are not in a channel and
 # for the port buffers. The verify array is seven pairs of 2,048 x 39 macros
@@ -54,6 +61,8 @@ export DIE_AREA            = 0 0 125.064 209.25
 export CORE_AREA           = 1.08 1.08 123.984 208.17
 export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/sig_macros.tcl
 else ifeq ($(SIZE)-$(DESIGN_NAME),layout-macl_sig_top)
+export CORE_UTILIZATION    = 30
+else ifeq ($(DESIGN_NAME),$(filter $(DESIGN_NAME),macl_sig_hash macl_sig_events))
 export CORE_UTILIZATION    = 30
 else
 export CORE_UTILIZATION    = 40

@@ -185,7 +185,9 @@ stopped gate and the window and context delay lines, which are not laid out.
 7.2 Floorplans
 --------------
 
-The units without macros are placed at 40 % core utilization. The index and
+The front end and the register block are placed at 40 % core utilization,
+and the hash and the events unit, which are mostly XOR trees and the
+multiplexers of the record store, at 30 %. The index and
 verify units get a fixed die around a regular macro array, which
 ``syn/sig_macros.tcl`` places before the macro placer runs. The pins of a
 ``fakeram7_2048x39`` sit on one 167 um edge, so the macros stand in pairs of

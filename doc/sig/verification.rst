@@ -266,8 +266,23 @@ packet, nothing lost or duplicated, the credit and record invariants, the
 latency of 16 cycles and the progress of both ports. The same properties run
 as concurrent SVA in every top-level test. ``dv/sig/formal/README.rst`` gives
 the harness, the properties, the run times and the faults planted on copies
-to show that each proof can fail. The lookup path (hash, index, verify) is
-not proved. Simulation checks it against the model.
+to show that each proof can fail.
+
+The lookup path is proved unit by unit at the formal size (2-byte beats,
+capacities 8, 16 and 8) against reference functions written from Sections
+5.3 and 6 of the interface specification. The index proof, by k-induction,
+covers the lookup valid 5 cycles after the key and its gate by the count, the
+index range, the broadcast pilot writes as every lane reads them and the
+pilot readback. A bounded run of depth 12 proves the index formula for any
+pilot word. The verify proof, by k-induction, covers the hit rule with its
+length check, the IDs, the latency of 4 cycles, the broadcast entry writes and
+the entry readback. The hash is proved in three parts: the CRC trees and the
+S-box module against the reference for all inputs, the MixColumns of every
+lane and class, and the whole unit class by class in bounded runs of depth 6,
+with the S-box and MixColumns outputs tied to their proved references. The
+same properties run as concurrent SVA when the lookup checkers are bound into
+a bench. "Signature Matcher Formal Proofs of the Lookup Path" gives the
+harnesses, the assumptions, the run times, the planted faults and the limits.
 
 5 Mutants
 =========
@@ -276,3 +291,105 @@ not proved. Simulation checks it against the model.
 ``dv/sig/mutants/mutants.tsv``, drawn once with ``shuf`` across its units,
 half in control logic and half in data logic. ``dv/mutants/README.rst`` gives
 the draws and the outcome of every row.
+
+6 Gate-level tests
+==================
+
+6.1 Layout size
+---------------
+
+The layout size of the matcher is the one that ``make synth TOP=sig
+SIZE=layout`` synthesizes, given by ``LAYOUT_PARAMS_macl_sig_top`` in
+``syn/config_sig.mk``. The benches read it from there, so a change of size
+needs no change to them. ``tb_sig_gate`` runs one traffic test at this size,
+first against the RTL top and then against the netlist, and ``tb_sig_reset_x``
+starts the netlist from unknown state. Table 6 lists the three runs.
+``make netlist`` runs all of them after the classifier's own, and ``make
+netlist-sig`` runs them alone. A missing netlist fails the target with a
+message.
+
+.. table:: Table 6. Layout-size and gate-level runs
+
+   ==========================  =========  ==========================  ===========
+   Run                         Simulator  Design                      Target
+   ==========================  =========  ==========================  ===========
+   sig_layout:traffic:60       Verilator  RTL top at the layout size  make test
+   sig_gate:traffic:61         Verilator  Netlist                     make netlist
+   sig_reset_x                 Icarus     Netlist                     make netlist
+   ==========================  =========  ==========================  ===========
+
+In the Verilator netlist build the platform's flop models are replaced by
+plain ones (``dv/netlist``), as in the classifier's gate bench, and the RAM
+macros use the models of ``rtl/models``. The Icarus build takes the
+platform's cell models as they are.
+
+6.2 Traffic test
+----------------
+
+The test builds a random signature set that fills every class to its layout
+capacity with the C builder, loads the seeds, pilots, entries and counts
+through AXI in the loading sequence of the interface specification, and
+reads back a sample of entries and pilots, the last of each table among
+them. It then sets ENABLE, and ``pay_ready_o`` must be high in the cycle
+after the B response. The driver sends 400 packets back to back, of 0 to
+160 bytes, with random bytes and signatures planted in them. The class and
+the end lane of each planted signature are taken in turn. About one packet
+in 20 is empty, one in 30 has a keep bit cleared in a beat before its last,
+and some packets that fill their last beat get an empty last beat after it.
+The event port is always ready for the first half of the packets, ready in
+60 % of the cycles with stall runs of up to 24 cycles for the next quarter,
+and ready in 10 % of the cycles for the last quarter, which stops intake.
+
+The test fails on any of the following:
+
+* an event that differs from the C model's in any field or in order, or an
+  event missing or extra;
+* an event that finds the port free and is presented at a latency other
+  than 16 cycles, or a further event of a beat that is not presented in the
+  next free cycle;
+* a register response other than OKAY, a readback, ID or CAPACITY value
+  other than expected, or PACKETS, MATCHES, FRAMING or ERR_STATUS differing
+  from the model's counts after the traffic;
+* a control output unknown out of reset, or ``irq_o`` high;
+* fewer than 8 match events in some pair of class and end lane, fewer than
+  200 latencies measured, or no intake stall under backpressure;
+* the cycle watchdog (400,000 cycles) or 5,000 cycles without an event while
+  events are expected.
+
+6.3 Reset from unknown state
+----------------------------
+
+Icarus starts every flop and every macro word of the netlist unknown.
+``rst_ni`` falls after time 0 and is held for 8 cycles, during which every
+control output must be known and low, as it must be at the synchronizer's
+first edge after the release. A read of ID is offered in the first cycle
+after reset ends. ``s_axi_arready_o`` must be low in that cycle and the
+handshake must follow at the next edge. ID, CTRL, STATUS, ERR_STATUS, the
+three capacities and the three counts must read their reset values. ENABLE
+is then set, and ``pay_ready_o`` must be high in the cycle after the B
+response and stay high. Every control output must be known in each of the
+200 cycles after that, and no event or interrupt may appear.
+
+6.4 Results
+-----------
+
+The netlist of the layout size has 100,273 cells, among them 14,962 flops
+and 30 RAM macros (``fakeram7_2048x39``). Table 7 gives the figures of the
+last run of each test on it and on the RTL top. Every run passed, and every
+event that found the port free was presented exactly 16 cycles after its
+beat.
+
+.. table:: Table 7. Layout-size and gate-level results
+
+   =====================  ======  =======  ==========  =========  ======  ===========  ========
+   Run                    Events  Matches  Latencies   Beats      Stall   Cycles       Run time
+                                           of 16                  cycles
+   =====================  ======  =======  ==========  =========  ======  ===========  ========
+   sig_layout:traffic:60  1,213   813      768         14,973     1,149   91,544       9 s
+   sig_gate:traffic:61    1,334   934      843         16,138     1,048   92,426       24 s
+   sig_reset_x            0       0        0           0          0       250          28 s
+   =====================  ======  =======  ==========  =========  ======  ===========  ========
+
+Loading the tables takes about 74,000 of the cycles. The Verilator build of
+the netlist bench takes about 4.5 minutes, and the Icarus build about 1
+minute.

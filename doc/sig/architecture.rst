@@ -22,6 +22,16 @@ Dietzfelbinger ("Hash, displace, and compress", 2009, Section 3), with a 16-bit
 pilot per bucket of four keys and a multiply-shift range reduction in place of
 the modulo. The interface specification gives every step of it (Section 6).
 
+The hash unit holds 384 AES S-boxes (8 lanes, 3 classes, 2 hashes, 4 bytes
+and 2 layers), so each is built as logic instead of a 256-entry table. The
+byte is mapped into the tower field GF(((2^2)^2)^2), with a normal basis at
+every level, and inverted there with the shared-factor multipliers of
+Canright ("A Very Compact S-Box for AES", CHES 2005). One matrix then maps
+the inverse back and applies the affine transform. The AES generator x is the
+tower element 0x9A. The hash unit synthesizes to 131,299 cells against
+255,440 with tables, and the H1 to H2 path through the class-2 CRC, the seed
+and the first S-box layer keeps 91 ps of slack at WC before placement.
+
 2 Units
 =======
 

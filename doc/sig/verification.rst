@@ -266,8 +266,23 @@ packet, nothing lost or duplicated, the credit and record invariants, the
 latency of 16 cycles and the progress of both ports. The same properties run
 as concurrent SVA in every top-level test. ``dv/sig/formal/README.rst`` gives
 the harness, the properties, the run times and the faults planted on copies
-to show that each proof can fail. The lookup path (hash, index, verify) is
-not proved. Simulation checks it against the model.
+to show that each proof can fail.
+
+The lookup path is proved unit by unit at the formal size (2-byte beats,
+capacities 8, 16 and 8) against reference functions written from Sections
+5.3 and 6 of the interface specification. The index proof, by k-induction,
+covers the lookup valid 5 cycles after the key and its gate by the count, the
+index range, the broadcast pilot writes as every lane reads them and the
+pilot readback. A bounded run of depth 12 proves the index formula for any
+pilot word. The verify proof, by k-induction, covers the hit rule with its
+length check, the IDs, the latency of 4 cycles, the broadcast entry writes and
+the entry readback. The hash is proved in three parts: the CRC trees and the
+S-box module against the reference for all inputs, the MixColumns of every
+lane and class, and the whole unit class by class in bounded runs of depth 6,
+with the S-box and MixColumns outputs tied to their proved references. The
+same properties run as concurrent SVA when the lookup checkers are bound into
+a bench. "Signature Matcher Formal Proofs of the Lookup Path" gives the
+harnesses, the assumptions, the run times, the planted faults and the limits.
 
 5 Mutants
 =========

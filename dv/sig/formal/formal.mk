@@ -6,10 +6,18 @@
 # The formal target of dv/formal/formal.mk runs every file of FORMAL_SBY. This
 # fragment is included after it, so the lists below extend its own.
 FORMAL_SBY  += $(sort $(shell find dv/sig/formal -name '*.sby' ! -name config.sby))
-FORMAL_DIRS += dv/sig/formal
+FORMAL_DIRS += dv/sig/formal dv/sig/formal/lookup
 
 # Checker for the signature matcher top-level bench, bound into macl_sig_top
 SIG_BIND_SRCS := dv/sig/formal/macl_sig_flow_sva.sv dv/sig/formal/macl_sig_flow_bind.sv
+
+# Lookup path checkers, bound into every hash, index and verify unit of a bench
+# that lists them after the package
+SIG_LOOKUP_BIND_SRCS := dv/sig/formal/lookup/macl_sig_lookup_ref_pkg.sv \
+                        dv/sig/formal/lookup/macl_sig_hash_sva.sv \
+                        dv/sig/formal/lookup/macl_sig_index_sva.sv \
+                        dv/sig/formal/lookup/macl_sig_verify_sva.sv \
+                        dv/sig/formal/lookup/macl_sig_lookup_bind.sv
 
 # ----------------------------------------------------------------------------
 # Checker on the front end, delay line and events, random traffic

@@ -1,0 +1,291 @@
+// ============================================================================
+// macl_sig_hash_fv.sv
+// Proof harness for the signature hash unit
+// ============================================================================
+
+module macl_sig_hash_fv
+  import macl_sig_pkg::*;
+  import macl_sig_lookup_ref_pkg::*;
+#(
+    parameter  int unsigned BeatBytes   = 2,
+    // Lane and class whose hashes are checked, -1 for all
+    parameter  int          OnlyLane    = -1,
+    parameter  int          OnlyClass   = -1,
+    parameter  bit          CheckInduct = 1'b1,
+    // MixColumns of the unit checked alone, nothing cut
+    parameter  bit          MixOnly     = 1'b0,
+    localparam int unsigned WindowBytes = HIST_BYTES + BeatBytes
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic [NUM_CLASSES-1:0][     SEED_W-1:0] seed_i,
+    input logic [  BeatBytes-1:0][NUM_CLASSES-1:0] key_valid_i,
+    input logic [WindowBytes-1:0][            7:0] window_i
+);
+
+  typedef logic [BeatBytes-1:0][NUM_CLASSES-1:0] lane_class_t;
+
+  function automatic bit checked(int lane, int cls);
+    return (OnlyLane < 0 || OnlyLane == lane) && (OnlyClass < 0 || OnlyClass == cls);
+  endfunction
+
+  typedef struct packed {
+    lane_class_t                        valid;
+    logic [WindowBytes-1:0][7:0]        window;
+    logic [NUM_CLASSES-1:0][SEED_W-1:0] seed;
+  } stage_t;
+
+  // ==========================================================================
+  // Unit under proof
+  // ==========================================================================
+  lane_class_t                                     key_valid;
+  macl_sig_hash_t [BeatBytes-1:0][NUM_CLASSES-1:0] hash;
+
+  macl_sig_hash #(
+      .BeatBytes(BeatBytes)
+  ) u_dut (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .seed_i     (seed_i),
+      .key_valid_i(key_valid_i),
+      .window_i   (window_i),
+      .key_valid_o(key_valid),
+      .hash_o     (hash)
+  );
+
+  // Reset in the first cycle, free afterwards. Only the proof relies on an
+  // initial value.
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk_i) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    if (first_q) assume (!rst_ni);
+  end
+
+  // The script cuts the output of every S-box of the unit and of its
+  // MixColumns, and each follows the reference function of its own input
+  // here. hash_parts.sby proves the S-box against the same table, and
+  // hash_mix.sby the MixColumns of every lane and class.
+  for (genvar j = 0; j < BeatBytes; j++) begin : g_cut_lane
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+      logic [HASH_W-1:0] mixed_a;
+      logic [HASH_W-1:0] mixed_b;
+
+      assign mixed_a = ref_mix_columns(u_dut.h2_sbox_a_q[j][c]);
+      assign mixed_b = ref_mix_columns(u_dut.h2_sbox_b_q[j][c]);
+
+      if (MixOnly) begin : g_mix
+        always_comb begin
+          assert (u_dut.g_h3_lane[j].g_class[c].column_a == mixed_a);
+          assert (u_dut.g_h3_lane[j].g_class[c].column_b == mixed_b);
+        end
+      end else if (checked(j, c)) begin : g_assume
+        always_comb begin
+          assume (u_dut.g_h3_lane[j].g_class[c].column_a == mixed_a);
+          assume (u_dut.g_h3_lane[j].g_class[c].column_b == mixed_b);
+        end
+
+        for (genvar i = 0; i < HASH_W / 8; i++) begin : g_byte
+          always_comb begin
+            assume (u_dut.g_h2_lane[j].g_class[c].g_byte[i].u_sbox_a.data_o
+                    == SBOX[u_dut.g_h2_lane[j].g_class[c].g_byte[i].u_sbox_a.data_i]);
+            assume (u_dut.g_h2_lane[j].g_class[c].g_byte[i].u_sbox_b.data_o
+                    == SBOX[u_dut.g_h2_lane[j].g_class[c].g_byte[i].u_sbox_b.data_i]);
+            assume (u_dut.g_h3_lane[j].g_class[c].g_byte[i].u_sbox_a.data_o
+                    == SBOX[u_dut.g_h3_lane[j].g_class[c].g_byte[i].u_sbox_a.data_i]);
+            assume (u_dut.g_h3_lane[j].g_class[c].g_byte[i].u_sbox_b.data_o
+                    == SBOX[u_dut.g_h3_lane[j].g_class[c].g_byte[i].u_sbox_b.data_i]);
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Reference pipeline
+  // ==========================================================================
+  stage_t [HASH_STAGES-1:0] stage_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < HASH_STAGES; s++) begin
+        stage_q[s].valid <= '0;
+      end
+    end else begin
+      stage_q[0].valid <= key_valid_i;
+      for (int unsigned s = 1; s < HASH_STAGES; s++) begin
+        stage_q[s].valid <= stage_q[s-1].valid;
+      end
+    end
+  end
+
+  // The window is taken with any key valid, as only the window of a valid
+  // key reaches an output.
+  always_ff @(posedge clk_i) begin
+    if (key_valid_i != '0) begin
+      stage_q[0].window <= window_i;
+    end
+    stage_q[0].seed <= seed_i;
+    for (int unsigned s = 1; s < HASH_STAGES; s++) begin
+      stage_q[s].window <= stage_q[s-1].window;
+      stage_q[s].seed   <= stage_q[s-1].seed;
+    end
+  end
+
+  // ==========================================================================
+  // Properties
+  // ==========================================================================
+  macl_sig_hash_t [BeatBytes-1:0][NUM_CLASSES-1:0] expected;
+
+  for (genvar j = 0; j < BeatBytes; j++) begin : g_lane
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+      localparam int unsigned KeyBytes = class_key_len(c);
+
+      logic [KeyBytes-1:0][7:0] key;
+      logic [  HASH_W-1:0]      crc_a;
+      logic [  HASH_W-1:0]      crc_b;
+
+      // key bytes in stream order, the last one in the lane's own byte
+      assign key = stage_q[HASH_STAGES-1].window[HIST_BYTES+j+1-KeyBytes+:KeyBytes];
+
+      macl_sig_crc_ref #(
+          .KeyBytes(KeyBytes),
+          .Poly    (CRC_A_POLY)
+      ) u_crc_a (
+          .data_i(key),
+          .crc_o (crc_a)
+      );
+
+      macl_sig_crc_ref #(
+          .KeyBytes(KeyBytes),
+          .Poly    (CRC_B_POLY)
+      ) u_crc_b (
+          .data_i(key),
+          .crc_o (crc_b)
+      );
+
+      assign expected[j][c].ha = ref_mix(crc_a ^ stage_q[HASH_STAGES-1].seed[c][31:0]);
+      assign expected[j][c].hb = ref_mix(crc_b ^ stage_q[HASH_STAGES-1].seed[c][63:32]);
+
+      if (checked(j, c) && !MixOnly) begin : g_check
+        always_comb begin
+          if (rst_ni && key_valid[j][c]) begin
+            assert (hash[j][c] == expected[j][c]);
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && !MixOnly) begin
+      assert (key_valid == stage_q[HASH_STAGES-1].valid);
+    end
+  end
+
+  // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+  // The unit's stage registers load only with a key valid, and the reference
+  // keeps its own copies that load alike. Both start from the same unknown
+  // value, and the unit's must then follow the reference. As equalities they
+  // hand the solver equal words instead of equal-when-loaded ones, so each
+  // step is checked one stage at a time.
+  localparam int unsigned FirstByte = HIST_BYTES + 1 - class_key_len(NUM_CLASSES - 1);
+
+  logic           [WindowBytes-1:FirstByte][            7:0] window_used;
+  macl_sig_hash_t [          BeatBytes-1:0][NUM_CLASSES-1:0] sub_d;
+  macl_sig_hash_t [          BeatBytes-1:0][NUM_CLASSES-1:0] sub_q;
+  macl_sig_hash_t [          BeatBytes-1:0][NUM_CLASSES-1:0] out_q;
+
+  assign window_used = stage_q[0].window[WindowBytes-1:FirstByte];
+
+  // H2: first S-box layer of the seeded CRCs
+  for (genvar j = 0; j < BeatBytes; j++) begin : g_sub_lane
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+      localparam int unsigned KeyBytes = class_key_len(c);
+
+      logic [KeyBytes-1:0][7:0] key;
+      logic [  HASH_W-1:0]      crc_a;
+      logic [  HASH_W-1:0]      crc_b;
+
+      assign key = stage_q[0].window[HIST_BYTES+j+1-KeyBytes+:KeyBytes];
+
+      macl_sig_crc_ref #(
+          .KeyBytes(KeyBytes),
+          .Poly    (CRC_A_POLY)
+      ) u_crc_a (
+          .data_i(key),
+          .crc_o (crc_a)
+      );
+
+      macl_sig_crc_ref #(
+          .KeyBytes(KeyBytes),
+          .Poly    (CRC_B_POLY)
+      ) u_crc_b (
+          .data_i(key),
+          .crc_o (crc_b)
+      );
+
+      if (checked(j, c)) begin : g_sub
+        assign sub_d[j][c].ha = ref_sub_word(crc_a ^ stage_q[0].seed[c][31:0]);
+        assign sub_d[j][c].hb = ref_sub_word(crc_b ^ stage_q[0].seed[c][63:32]);
+      end else begin : g_unchecked
+        assign sub_d[j][c] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage_q[0].valid != '0) begin
+      sub_q <= sub_d;
+    end
+    if (stage_q[1].valid != '0) begin
+      for (int unsigned j = 0; j < BeatBytes; j++) begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          out_q[j][c].ha <= ref_sub_word(ref_mix_columns(sub_q[j][c].ha));
+          out_q[j][c].hb <= ref_sub_word(ref_mix_columns(sub_q[j][c].hb));
+        end
+      end
+    end
+  end
+
+  if (CheckInduct && !MixOnly) begin : g_induct
+    always_comb begin
+      if (first_q) begin
+        assume (u_dut.h1_window_q == window_used);
+      end else begin
+        assert (u_dut.h1_window_q == window_used);
+        assert (u_dut.h1_seed_q == stage_q[0].seed);
+      end
+      if (rst_ni) begin
+        assert (u_dut.h1_valid_q == stage_q[0].valid);
+        assert (u_dut.h2_valid_q == stage_q[1].valid);
+      end
+    end
+
+    for (genvar j = 0; j < BeatBytes; j++) begin : g_lane
+      for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+        if (checked(j, c)) begin : g_stage
+          logic equal;
+
+          assign equal = (u_dut.h2_sbox_a_q[j][c] == sub_q[j][c].ha)
+              && (u_dut.h2_sbox_b_q[j][c] == sub_q[j][c].hb) && (hash[j][c] == out_q[j][c]);
+
+          always_comb begin
+            if (first_q) begin
+              assume (equal);
+            end else begin
+              assert (equal);
+            end
+          end
+        end
+      end
+    end
+  end
+
+endmodule

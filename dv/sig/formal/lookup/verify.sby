@@ -1,0 +1,21 @@
+# ============================================================================
+# verify.sby
+# Signature verify unit against the reference, capacities 8, 16 and 8
+# ============================================================================
+
+[options]
+mode prove
+depth 8
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D MACL_NO_ASSERT -I rtl/include rtl/sig/pkg/macl_sig_pkg.sv -f rtl/common/common.f -f rtl/sig/verify/verify.f macl_sig_lookup_ref_pkg.sv macl_sig_verify_fv.sv --top macl_sig_verify_fv -G BeatBytes=2 -G Class0Capacity=8 -G Class1Capacity=16 -G Class2Capacity=8
+prep -top macl_sig_verify_fv
+flatten
+
+[files]
+rtl rtl
+dv/sig/formal/lookup/macl_sig_lookup_ref_pkg.sv
+dv/sig/formal/lookup/macl_sig_verify_fv.sv

@@ -44,11 +44,13 @@ SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
              --coverage-line --coverage-user dv/coverage/coverage.vlt \
              --output-split 20000 -j $(JOBS) $(SIM_CXX)
 
-# A mutant row rebuilds its whole bench after a one-line change, which alters
-# a few of the C++ files only. Verilator groups its files into one per build
-# job unless told not to, and such a group would miss in ccache.
+# A mutant row rebuilds its whole bench after a one-line change, and ccache
+# serves every C++ file that the change leaves alone. Verilator's grouping of
+# files per build job, and its DFG pass, which numbers temporaries across the
+# model header, would make every file miss. Without the pass the matcher's
+# model is three times larger and its tests run about 10 % slower.
 ifdef MUTANT_BUILD
-SIM_FLAGS += --output-groups 0
+SIM_FLAGS += --output-groups 0 -fno-dfg
 endif
 
 .PHONY: all lint test coverage elab synth pnr mutants clean

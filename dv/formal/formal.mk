@@ -15,15 +15,19 @@ FORMAL_SBY     := $(sort $(shell find dv/formal -name '*.sby' ! -name config.sby
 # Folders that must hold at least one proof each
 FORMAL_DIRS    := dv/formal dv/formal/atomicity
 
-# The longest proofs start first, ahead of the rest in file order
+# The longest proofs start first, ahead of the rest in file order. Entries
+# may be patterns, such as the matcher's hash proofs, one per lane and class.
 FORMAL_FIRST   := dv/formal/atomicity/macl_atomicity_lookup.sby \
+                  dv/sig/formal/lookup/hash_%.sby \
                   dv/formal/atomicity/macl_atomicity.sby \
                   dv/formal/atomicity/macl_atomicity_state_cover.sby \
                   dv/formal/atomicity/atomicity_slice_cover.sby \
                   dv/formal/atomicity/atomicity_slice_match.sby \
                   dv/formal/atomicity/macl_atomicity_state.sby \
-                  dv/formal/atomicity/macl_atomicity_doorbell.sby
-FORMAL_ORDER    = $(filter $(FORMAL_SBY),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_SBY))
+                  dv/formal/atomicity/macl_atomicity_doorbell.sby \
+                  dv/formal/atomicity/atomicity_slice_match_pipe.sby
+FORMAL_ORDER    = $(foreach first,$(FORMAL_FIRST),$(filter $(first),$(FORMAL_SBY))) \
+                  $(filter-out $(FORMAL_FIRST),$(FORMAL_SBY))
 
 # ----------------------------------------------------------------------------
 # Every proof under dv/formal, one PASS or FAIL line each

@@ -84,11 +84,11 @@ make lint elab test coverage formal mutants
 
 `.ci/run` installs what it needs, starts every target of that command at
 once under the jobserver of one make and ends with a line `N passed, M
-failed`. Each bench build, test, proof, lint or elaboration step and mutant
-row takes a slot of that jobserver as one frees up, the longest proofs and
-the largest benches first, and coverage starts once the tests are done. Run
-alone and without `-j`, `make test`, `make formal` and `make mutants` use
-every core. Tools: Verilator 5.052 (with verilator_coverage), slang, Yosys
+failed`. Bench builds, tests, proofs, lint and elaboration steps and mutant
+rows each take a slot of that jobserver as one frees up, the longest proofs
+and the largest benches first, and coverage starts once the tests are done.
+Without `-j`, `make test`, `make formal` and `make mutants` still use every
+core. Tools: Verilator 5.052 (with verilator_coverage), slang, Yosys
 with read_slang, SymbiYosys with yices, eqy, g++ and Python 3. `make synth`,
 `make pnr` and `make netlist` run the OpenROAD flow for ASAP7 outside CI,
 with `FLOW_HOME` pointing to the flow.

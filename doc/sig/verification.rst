@@ -277,9 +277,10 @@ pilot readback. A bounded run of depth 12 proves the index formula for any
 pilot word. The verify proof, by k-induction, covers the hit rule with its
 length check, the IDs, the latency of 4 cycles, the broadcast entry writes and
 the entry readback. The hash is proved in three parts: the CRC trees and the
-S-box module against the reference for all inputs, the MixColumns of every
-lane and class, and the whole unit class by class in bounded runs of depth 6,
-with the S-box and MixColumns outputs tied to their proved references. The
+S-box module against the reference for all inputs, the first S-box layer and
+MixColumns of every lane and class, and the whole unit lane by lane and class
+by class in bounded runs of depth 6, with the MixColumns words and the second
+S-box layer tied to their proved references. The
 same properties run as concurrent SVA when the lookup checkers are bound into
 a bench. "Signature Matcher Formal Proofs of the Lookup Path" gives the
 harnesses, the assumptions, the run times, the planted faults and the limits.

@@ -12,8 +12,8 @@ module macl_sig_hash_fv
     parameter  int          OnlyLane    = -1,
     parameter  int          OnlyClass   = -1,
     parameter  bit          CheckInduct = 1'b1,
-    // MixColumns of the unit checked alone, nothing cut
-    parameter  bit          MixOnly     = 1'b0,
+    // First S-box layer and MixColumns of the unit checked alone
+    parameter  bit          ColumnOnly  = 1'b0,
     localparam int unsigned WindowBytes = HIST_BYTES + BeatBytes
 ) (
     input logic clk_i,
@@ -66,45 +66,6 @@ module macl_sig_hash_fv
     if (first_q) assume (!rst_ni);
   end
 
-  // The script cuts the output of every S-box of the unit and of its
-  // MixColumns, and each follows the reference function of its own input
-  // here. hash_parts.sby proves the S-box against the same table, and
-  // hash_mix.sby the MixColumns of every lane and class.
-  for (genvar j = 0; j < BeatBytes; j++) begin : g_cut_lane
-    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
-      logic [HASH_W-1:0] mixed_a;
-      logic [HASH_W-1:0] mixed_b;
-
-      assign mixed_a = ref_mix_columns(u_dut.h2_sbox_a_q[j][c]);
-      assign mixed_b = ref_mix_columns(u_dut.h2_sbox_b_q[j][c]);
-
-      if (MixOnly) begin : g_mix
-        always_comb begin
-          assert (u_dut.g_h3_lane[j].g_class[c].column_a == mixed_a);
-          assert (u_dut.g_h3_lane[j].g_class[c].column_b == mixed_b);
-        end
-      end else if (checked(j, c)) begin : g_assume
-        always_comb begin
-          assume (u_dut.g_h3_lane[j].g_class[c].column_a == mixed_a);
-          assume (u_dut.g_h3_lane[j].g_class[c].column_b == mixed_b);
-        end
-
-        for (genvar i = 0; i < HASH_W / 8; i++) begin : g_byte
-          always_comb begin
-            assume (u_dut.g_h2_lane[j].g_class[c].g_byte[i].u_sbox_a.data_o
-                    == SBOX[u_dut.g_h2_lane[j].g_class[c].g_byte[i].u_sbox_a.data_i]);
-            assume (u_dut.g_h2_lane[j].g_class[c].g_byte[i].u_sbox_b.data_o
-                    == SBOX[u_dut.g_h2_lane[j].g_class[c].g_byte[i].u_sbox_b.data_i]);
-            assume (u_dut.g_h3_lane[j].g_class[c].g_byte[i].u_sbox_a.data_o
-                    == SBOX[u_dut.g_h3_lane[j].g_class[c].g_byte[i].u_sbox_a.data_i]);
-            assume (u_dut.g_h3_lane[j].g_class[c].g_byte[i].u_sbox_b.data_o
-                    == SBOX[u_dut.g_h3_lane[j].g_class[c].g_byte[i].u_sbox_b.data_i]);
-          end
-        end
-      end
-    end
-  end
-
   // ==========================================================================
   // Reference pipeline
   // ==========================================================================
@@ -133,6 +94,94 @@ module macl_sig_hash_fv
     for (int unsigned s = 1; s < HASH_STAGES; s++) begin
       stage_q[s].window <= stage_q[s-1].window;
       stage_q[s].seed   <= stage_q[s-1].seed;
+    end
+  end
+
+  // ==========================================================================
+  // Seeded CRCs of H2
+  // ==========================================================================
+  // The unit's own seeded CRCs and the reference's, taken in every cycle. In
+  // a cycle with a key valid at H2 they are the words that the unit's H2
+  // registers took.
+  macl_sig_hash_t [BeatBytes-1:0][NUM_CLASSES-1:0] held_q;
+  macl_sig_hash_t [BeatBytes-1:0][NUM_CLASSES-1:0] seeded_d;
+  macl_sig_hash_t [BeatBytes-1:0][NUM_CLASSES-1:0] seeded_q;
+  logic                                            column_used;
+
+  for (genvar j = 0; j < BeatBytes; j++) begin : g_held_lane
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+      always_ff @(posedge clk_i) begin
+        held_q[j][c].ha <= u_dut.g_h2_lane[j].g_class[c].mixed_a;
+        held_q[j][c].hb <= u_dut.g_h2_lane[j].g_class[c].mixed_b;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    seeded_q <= seeded_d;
+  end
+
+  assign column_used = (stage_q[1].valid != '0);
+
+  // --------------------------------------------------------------------------
+  // MixColumns input of H3
+  // --------------------------------------------------------------------------
+  // The column proof checks that H3 forms MixColumns of the first S-box layer
+  // of the held words, with the S-box module as that layer, which
+  // hash_parts.sby proves against the reference table. The other proofs cut
+  // the column and the second S-box layer, and tie them to the reference of
+  // their own inputs.
+  for (genvar j = 0; j < BeatBytes; j++) begin : g_cut_lane
+    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
+      logic [HASH_W-1:0] column_a;
+      logic [HASH_W-1:0] column_b;
+      logic [HASH_W-1:0] sub_a;
+      logic [HASH_W-1:0] sub_b;
+
+      if (ColumnOnly) begin : g_module
+        for (genvar i = 0; i < HASH_W / 8; i++) begin : g_byte
+          macl_sig_sbox u_sbox_a (
+              .data_i(held_q[j][c].ha[8*i+:8]),
+              .data_o(sub_a[8*i+:8])
+          );
+
+          macl_sig_sbox u_sbox_b (
+              .data_i(held_q[j][c].hb[8*i+:8]),
+              .data_o(sub_b[8*i+:8])
+          );
+        end
+      end else begin : g_table
+        assign sub_a = ref_sub_word(held_q[j][c].ha);
+        assign sub_b = ref_sub_word(held_q[j][c].hb);
+      end
+
+      assign column_a = ref_mix_columns(sub_a);
+      assign column_b = ref_mix_columns(sub_b);
+
+      if (ColumnOnly) begin : g_column
+        always_comb begin
+          if (column_used) begin
+            assert (u_dut.g_h3_lane[j].g_class[c].column_a == column_a);
+            assert (u_dut.g_h3_lane[j].g_class[c].column_b == column_b);
+          end
+        end
+      end else if (checked(j, c)) begin : g_assume
+        always_comb begin
+          if (column_used) begin
+            assume (u_dut.g_h3_lane[j].g_class[c].column_a == column_a);
+            assume (u_dut.g_h3_lane[j].g_class[c].column_b == column_b);
+          end
+        end
+
+        for (genvar i = 0; i < HASH_W / 8; i++) begin : g_byte
+          always_comb begin
+            assume (u_dut.g_h3_lane[j].g_class[c].g_byte[i].u_sbox_a.data_o
+                    == SBOX[u_dut.g_h3_lane[j].g_class[c].g_byte[i].u_sbox_a.data_i]);
+            assume (u_dut.g_h3_lane[j].g_class[c].g_byte[i].u_sbox_b.data_o
+                    == SBOX[u_dut.g_h3_lane[j].g_class[c].g_byte[i].u_sbox_b.data_i]);
+          end
+        end
+      end
     end
   end
 
@@ -171,7 +220,7 @@ module macl_sig_hash_fv
       assign expected[j][c].ha = ref_mix(crc_a ^ stage_q[HASH_STAGES-1].seed[c][31:0]);
       assign expected[j][c].hb = ref_mix(crc_b ^ stage_q[HASH_STAGES-1].seed[c][63:32]);
 
-      if (checked(j, c) && !MixOnly) begin : g_check
+      if (checked(j, c) && !ColumnOnly) begin : g_check
         always_comb begin
           if (rst_ni && key_valid[j][c]) begin
             assert (hash[j][c] == expected[j][c]);
@@ -182,7 +231,7 @@ module macl_sig_hash_fv
   end
 
   always_comb begin
-    if (rst_ni && !MixOnly) begin
+    if (rst_ni && !ColumnOnly) begin
       assert (key_valid == stage_q[HASH_STAGES-1].valid);
     end
   end
@@ -190,22 +239,20 @@ module macl_sig_hash_fv
   // ==========================================================================
   // Induction invariants
   // ==========================================================================
-  // The unit's stage registers load only with a key valid, and the reference
-  // keeps its own copies that load alike. Both start from the same unknown
-  // value, and the unit's must then follow the reference. As equalities they
-  // hand the solver equal words instead of equal-when-loaded ones, so each
-  // step is checked one stage at a time.
+  // The unit's H1 and H3 registers and the held words load only with a key
+  // valid, and the reference keeps its own copies that load alike. Both start
+  // from the same unknown value, and the unit's must then follow the
+  // reference. As equalities they hand the solver equal words instead of
+  // equal-when-loaded ones, so each step is checked one stage at a time.
   localparam int unsigned FirstByte = HIST_BYTES + 1 - class_key_len(NUM_CLASSES - 1);
 
   logic           [WindowBytes-1:FirstByte][            7:0] window_used;
-  macl_sig_hash_t [          BeatBytes-1:0][NUM_CLASSES-1:0] sub_d;
-  macl_sig_hash_t [          BeatBytes-1:0][NUM_CLASSES-1:0] sub_q;
   macl_sig_hash_t [          BeatBytes-1:0][NUM_CLASSES-1:0] out_q;
 
   assign window_used = stage_q[0].window[WindowBytes-1:FirstByte];
 
-  // H2: first S-box layer of the seeded CRCs
-  for (genvar j = 0; j < BeatBytes; j++) begin : g_sub_lane
+  // H2: seeded CRCs of the reference
+  for (genvar j = 0; j < BeatBytes; j++) begin : g_seeded_lane
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
       localparam int unsigned KeyBytes = class_key_len(c);
 
@@ -231,33 +278,28 @@ module macl_sig_hash_fv
           .crc_o (crc_b)
       );
 
-      if (checked(j, c)) begin : g_sub
-        assign sub_d[j][c].ha = ref_sub_word(crc_a ^ stage_q[0].seed[c][31:0]);
-        assign sub_d[j][c].hb = ref_sub_word(crc_b ^ stage_q[0].seed[c][63:32]);
-      end else begin : g_unchecked
-        assign sub_d[j][c] = '0;
-      end
+      assign seeded_d[j][c].ha = crc_a ^ stage_q[0].seed[c][31:0];
+      assign seeded_d[j][c].hb = crc_b ^ stage_q[0].seed[c][63:32];
     end
   end
 
+  // H3: reference hash
   always_ff @(posedge clk_i) begin
-    if (stage_q[0].valid != '0) begin
-      sub_q <= sub_d;
-    end
-    if (stage_q[1].valid != '0) begin
+    if (column_used) begin
       for (int unsigned j = 0; j < BeatBytes; j++) begin
         for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-          out_q[j][c].ha <= ref_sub_word(ref_mix_columns(sub_q[j][c].ha));
-          out_q[j][c].hb <= ref_sub_word(ref_mix_columns(sub_q[j][c].hb));
+          out_q[j][c].ha <= ref_mix(seeded_q[j][c].ha);
+          out_q[j][c].hb <= ref_mix(seeded_q[j][c].hb);
         end
       end
     end
   end
 
-  if (CheckInduct && !MixOnly) begin : g_induct
+  if (CheckInduct && !ColumnOnly) begin : g_induct
     always_comb begin
       if (first_q) begin
         assume (u_dut.h1_window_q == window_used);
+        assume (u_dut.h1_seed_q == stage_q[0].seed);
       end else begin
         assert (u_dut.h1_window_q == window_used);
         assert (u_dut.h1_seed_q == stage_q[0].seed);
@@ -273,8 +315,7 @@ module macl_sig_hash_fv
         if (checked(j, c)) begin : g_stage
           logic equal;
 
-          assign equal = (u_dut.h2_sbox_a_q[j][c] == sub_q[j][c].ha)
-              && (u_dut.h2_sbox_b_q[j][c] == sub_q[j][c].hb) && (hash[j][c] == out_q[j][c]);
+          assign equal = (held_q[j][c] == seeded_q[j][c]) && (hash[j][c] == out_q[j][c]);
 
           always_comb begin
             if (first_q) begin

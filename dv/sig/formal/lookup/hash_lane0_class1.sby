@@ -1,6 +1,6 @@
 # ============================================================================
-# hash_class0.sby
-# Signature hash against the reference, class 0 of both lanes
+# hash_lane0_class1.sby
+# Signature hash against the reference, lane 0 and class 1
 # ============================================================================
 
 [options]
@@ -11,9 +11,9 @@ depth 6
 smtbmc bitwuzla
 
 [script]
-read_slang -D MACL_NO_ASSERT -I rtl/include rtl/sig/pkg/macl_sig_pkg.sv -f rtl/sig/hash/hash.f macl_sig_lookup_ref_pkg.sv macl_sig_crc_ref.sv macl_sig_hash_fv.sv --top macl_sig_hash_fv -G BeatBytes=2 -G OnlyClass=0
+read_slang -D MACL_NO_ASSERT -I rtl/include rtl/sig/pkg/macl_sig_pkg.sv -f rtl/sig/hash/hash.f macl_sig_lookup_ref_pkg.sv macl_sig_crc_ref.sv macl_sig_hash_fv.sv --top macl_sig_hash_fv -G BeatBytes=2 -G OnlyLane=0 -G OnlyClass=1
 prep -top macl_sig_hash_fv
-cutpoint w:u_dut.*.u_sbox_?.data_o w:u_dut.g_h3_lane*.column_?
+cutpoint w:u_dut.g_h3_lane*.u_sbox_?.data_o w:u_dut.g_h3_lane*.column_?
 flatten
 
 [files]

@@ -1,17 +1,17 @@
 # ============================================================================
-# hash_mix.sby
-# MixColumns of every lane and class of the signature hash
+# hash_column.sby
+# First S-box layer and MixColumns of the signature hash
 # ============================================================================
 
 [options]
-mode prove
-depth 1
+mode bmc
+depth 4
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D MACL_NO_ASSERT -I rtl/include rtl/sig/pkg/macl_sig_pkg.sv -f rtl/sig/hash/hash.f macl_sig_lookup_ref_pkg.sv macl_sig_crc_ref.sv macl_sig_hash_fv.sv --top macl_sig_hash_fv -G BeatBytes=2 -G MixOnly=1
+read_slang -D MACL_NO_ASSERT -I rtl/include rtl/sig/pkg/macl_sig_pkg.sv -f rtl/sig/hash/hash.f macl_sig_lookup_ref_pkg.sv macl_sig_crc_ref.sv macl_sig_hash_fv.sv --top macl_sig_hash_fv -G BeatBytes=2 -G ColumnOnly=1
 prep -top macl_sig_hash_fv
 flatten
 

@@ -250,10 +250,14 @@ stop once every event is out, where the counters must equal the model's.
 ``soak_reset`` cuts the rounds with a reset during traffic, during a table
 load, while the matcher stops, or at a random cycle. After each reset every
 register is read against its reset value (the readback registers read 0), an
-access may be offered in the first cycle out of reset, and the classes whose
-load the reset cut are loaded again. Traffic is then checked against a model
+access may be offered in the first cycle out of reset, and the matcher may be
+enabled with every count still 0, when no packet may match. The classes whose
+load the reset cut are then loaded again. Traffic is checked against a model
 started from scratch, and the tables that the reset left are read back in
 later rounds.
+
+A count write with a bit set above bit 11 is predicted by the soak itself,
+because the register predictor of the bench compares bits 11:0 only.
 
 4 Formal proofs
 ===============

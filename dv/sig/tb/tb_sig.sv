@@ -1801,6 +1801,8 @@ module tb_sig;
   int unsigned  soak_quiet_stops;
   int unsigned  soak_reenables;
   int unsigned  soak_races;
+  int unsigned  soak_high_counts;
+  int unsigned  soak_unloaded_runs;
   int unsigned  soak_resets;
   int unsigned  soak_bounded_reads;
   int unsigned  soak_readbacks;
@@ -2147,6 +2149,7 @@ module tb_sig;
     strb     = 4'(rng.next32()) | 4'h4;
     axi.write(count_addr(cls), data, strb, resp);
     regs.refused++;
+    soak_high_counts++;
     if (resp !== RESP_SLVERR) begin
       port_errors++;
       $display(
@@ -2677,6 +2680,16 @@ module tb_sig;
     for (int k = 0; k < STAGE_WORDS; k++) regs.check_reg(REG_RB_BYTES0 + 12'(4 * k));
     regs.check_reg(REG_RB_META);
     regs.check_reg(REG_RB_PILOT);
+
+    // every count is 0 after a reset, so nothing matches until the next load
+    if (rng.chance(40)) begin
+      drv.check_closed = 0;
+      regs.start();
+      for (int i = rng.range(5, 20); i > 0; i--) send(soak_packet());
+      drain();
+      stop_matcher();
+      soak_unloaded_runs++;
+    end
   endtask
 
   // ------------------------------------------------------------------------
@@ -2727,7 +2740,9 @@ module tb_sig;
     check(regs.state == regs.STATE_STOPPED, "soak did not end stopped");
     cache_set();
     enable_matcher();
-    for (int i = 0; i < 10; i++) send(soak_packet());
+    // more packets where resets and loads left little traffic
+    for (int i = (soak_matches_total + sb.match_count < 400) ? 150 : 10; i > 0; i--)
+      send(soak_packet());
     drain();
     check_counters();
     stop_matcher();
@@ -2754,6 +2769,9 @@ module tb_sig;
         "[%s] %0d bounded counter reads, %0d table reads, %0d accesses refused while running, %0d reads racing a write, irq_o checked in %0d cycles (%0d high)",
         test_name, soak_bounded_reads, soak_readbacks, soak_refused_running, soak_races,
         soak_irq_checks, soak_irq_high);
+    $display(
+        "[%s] %0d count writes refused for bits above 11, %0d runs with every count 0 after a reset",
+        test_name, soak_high_counts, soak_unloaded_runs);
 
     // enough of every kind of stimulus to make the run count
     check(soak_rounds >= 2, "fewer than two rounds");

@@ -158,7 +158,7 @@ module macl_sig_hash_fv
       assign column_a = ref_mix_columns(sub_a);
       assign column_b = ref_mix_columns(sub_b);
 
-      if (ColumnOnly) begin : g_column
+      if (ColumnOnly && checked(j, c)) begin : g_column
         always_comb begin
           if (column_used) begin
             assert (u_dut.g_h3_lane[j].g_class[c].column_a == column_a);

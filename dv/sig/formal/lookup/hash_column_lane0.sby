@@ -1,6 +1,6 @@
 # ============================================================================
-# hash_column.sby
-# First S-box layer and MixColumns of the signature hash
+# hash_column_lane0.sby
+# First S-box layer and MixColumns of the signature hash, lane 0
 # ============================================================================
 
 [options]
@@ -11,7 +11,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -D MACL_NO_ASSERT -I rtl/include rtl/sig/pkg/macl_sig_pkg.sv -f rtl/sig/hash/hash.f macl_sig_lookup_ref_pkg.sv macl_sig_crc_ref.sv macl_sig_hash_fv.sv --top macl_sig_hash_fv -G BeatBytes=2 -G ColumnOnly=1
+read_slang -D MACL_NO_ASSERT -I rtl/include rtl/sig/pkg/macl_sig_pkg.sv -f rtl/sig/hash/hash.f macl_sig_lookup_ref_pkg.sv macl_sig_crc_ref.sv macl_sig_hash_fv.sv --top macl_sig_hash_fv -G BeatBytes=2 -G ColumnOnly=1 -G OnlyLane=0
 prep -top macl_sig_hash_fv
 flatten
 

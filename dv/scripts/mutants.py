@@ -230,15 +230,15 @@ def run_base(bench, tests, build, jobs, built, done):
     copy = os.path.join(build, "base")
     reason = build_bench(copy, bench, jobs)
     times = {"build": time.time() - start}
-    with built:
-        done.add(bench)
-        built.notify_all()
     results = {}
     for test in tests:
         start = time.time()
         log = os.path.join(build, "base_" + test.replace(":", "_") + ".log")
         results[test] = simulate(copy, bench, test, log)[0] if reason is None else "NOBUILD"
         times[test] = time.time() - start
+    with built:
+        done[bench] = times
+        built.notify_all()
     return results, times
 
 
@@ -360,9 +360,8 @@ def run(tree_build, only, parallel, jobs):
     copy_tree(base_copy)
 
     # Every test must pass on the unmutated copy for a kill to count. Each
-    # task waits for a free slot before it starts, so the order below holds:
-    # the unmutated top-level benches first, then the rows on them, then the
-    # proofs and the rest.
+    # task waits for a free slot before it starts, the unmutated top-level
+    # benches first.
     counts = {}
     results = []
     slots = Slots(parallel)
@@ -371,17 +370,22 @@ def run(tree_build, only, parallel, jobs):
                                             not row[5].startswith("eqy:")))
     with concurrent.futures.ThreadPoolExecutor(max(1, len(order) + len(ordered))) as pool:
         built = threading.Condition()
-        done = set()
+        done = {}
         checks = {}
         for bench in order:
             checks[bench] = pool.submit(in_slot, slots, slots.take(), run_base, bench,
                                         tests[bench], build, jobs, built, done)
 
-        # A row waits for the unmutated build of its bench, whose objects
-        # ccache then serves to the row's own build
+        # A row waits for the unmutated build and tests of its bench. The
+        # build's objects are then in ccache for the row's own build, and the
+        # rows whose test ran longest start first.
         def ready(row):
             bench = row[5].split(":")[0]
             return bench not in tests or bench in done
+
+        def expected(row):
+            test = row[5].split()[0]
+            return done.get(test.split(":")[0], {}).get(test, 0)
 
         futures = {}
         pending = list(ordered)
@@ -390,7 +394,7 @@ def run(tree_build, only, parallel, jobs):
                 built.wait_for(lambda: any(ready(row) for row in pending))
             token = slots.take()
             with built:
-                row = next(row for row in pending if ready(row))
+                row = max((row for row in pending if ready(row)), key=expected)
             pending.remove(row)
             future = pool.submit(in_slot, slots, token, run_row, row, build, jobs, block_of(row))
             futures[future] = row

@@ -1791,6 +1791,7 @@ module tb_sig;
 
   int unsigned  soak_oversize_left;
   longint       soak_load_cycles;
+  bit           soak_closing;
 
   // statistics
   int unsigned  soak_rounds;
@@ -1943,6 +1944,7 @@ module tb_sig;
     int r;
 
     r = rng.below(100);
+    if (soak_closing) return soak_held[cls] ? PLAN_KEEP : PLAN_EMPTY;
     if (!soak_held[cls]) begin
       if (r < 15 && macl_sig_set_size(cls) > 0) return PLAN_REBUILD;
       if (r < 27) return PLAN_EMPTY;
@@ -2734,6 +2736,7 @@ module tb_sig;
 
     // a reset at the end of the budget leaves counts to restore
     foreach (soak_held[c]) if (!soak_held[c] || !soak_regs_valid[c]) soak_fired = 1;
+    soak_closing = 1;
     if (soak_fired) soak_round();
 
     // last packets with the tables of the last round

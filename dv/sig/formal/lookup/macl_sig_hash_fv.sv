@@ -239,10 +239,10 @@ module macl_sig_hash_fv
   // ==========================================================================
   // Induction invariants
   // ==========================================================================
-  // The unit's H1 and H3 registers and the held words load only with a key
-  // valid, and the reference keeps its own copies that load alike. Both start
-  // from the same unknown value, and the unit's must then follow the
-  // reference. As equalities they hand the solver equal words instead of
+  // The unit's H1 and H3 registers load only with a key valid, and the
+  // reference keeps its own copies that load alike. Both start from the same
+  // unknown value, and the unit's must then follow the reference, as must the
+  // held words. As equalities they hand the solver equal words instead of
   // equal-when-loaded ones, so each step is checked one stage at a time.
   localparam int unsigned FirstByte = HIST_BYTES + 1 - class_key_len(NUM_CLASSES - 1);
 

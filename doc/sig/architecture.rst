@@ -29,8 +29,11 @@ every level, and inverted there with the shared-factor multipliers of
 Canright ("A Very Compact S-Box for AES", CHES 2005). One matrix then maps
 the inverse back and applies the affine transform. The AES generator x is the
 tower element 0x9A. The hash unit synthesizes to 131,299 cells against
-255,440 with tables, and the H1 to H2 path through the class-2 CRC, the seed
-and the first S-box layer keeps 91 ps of slack at WC before placement.
+255,440 with tables. With the whole first S-box layer in H2, the path through
+the class-2 CRC, the seed and the S-box kept only 91 ps of slack at WC before
+placement, so the H2 register now holds the tower-field inverse of the first
+layer, and its output map, which is linear, is done in H3 ahead of
+MixColumns.
 
 2 Units
 =======
@@ -75,8 +78,8 @@ unit sees its inputs of one beat in the same cycle.
    =========  ======  ==================================================================
    Front end  I0, I1  Beat registered at the handshake. Window of 39 bytes, valid length
                       and key valid per lane, framing check, offsets and context
-   Hash       H1-H3   CRC XOR trees and seed, first S-box layer and MixColumns, second
-                      S-box layer
+   Hash       H1-H3   CRC XOR trees, seed and tower-field inverse, then the output map,
+                      MixColumns and the second S-box layer
    Index      P0-P2,  Bucket address, pilot read, pilot data register, v = f1 + d0 f2 +
               M1, M2  256 d1, index = (v n) >> 16
    Verify     E0, E1, Entry address, entry read, byte compare under the length mask,

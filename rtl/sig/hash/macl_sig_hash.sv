@@ -7,6 +7,7 @@
 
 module macl_sig_hash
   import macl_sig_pkg::*;
+  import macl_sig_gf_pkg::*;
 #(
     parameter  int unsigned BeatBytes   = macl_sig_pkg::BEAT_BYTES,
     localparam int unsigned WindowBytes = HIST_BYTES + BeatBytes
@@ -53,6 +54,15 @@ module macl_sig_hash
     return t;
   endfunction
 
+  // Output map of the first S-box layer, byte by byte
+  function automatic logic [31:0] from_tower_word(logic [31:0] word);
+    logic [31:0] result;
+    for (int i = 0; i < 4; i++) begin
+      result[8*i+:8] = from_tower(word[8*i+:8]);
+    end
+    return result;
+  endfunction
+
   // ==========================================================================
   // H1: window bytes, valid bits and seeds registered
   // ==========================================================================
@@ -84,13 +94,15 @@ module macl_sig_hash
   end
 
   // ==========================================================================
-  // H2: CRC pair, seed and first S-box layer
+  // H2: CRC pair, seed and first field inverse
   // ==========================================================================
+  // The first S-box layer is cut after its inverse. Its output map is linear
+  // and goes into H3 with MixColumns, which keeps the CRC stage short.
   lane_class_t                                              h2_valid_q;
-  logic        [BeatBytes-1:0][NUM_CLASSES-1:0][HASH_W-1:0] h2_sbox_a_d;
-  logic        [BeatBytes-1:0][NUM_CLASSES-1:0][HASH_W-1:0] h2_sbox_b_d;
-  logic        [BeatBytes-1:0][NUM_CLASSES-1:0][HASH_W-1:0] h2_sbox_a_q;
-  logic        [BeatBytes-1:0][NUM_CLASSES-1:0][HASH_W-1:0] h2_sbox_b_q;
+  logic        [BeatBytes-1:0][NUM_CLASSES-1:0][HASH_W-1:0] h2_inverse_a_d;
+  logic        [BeatBytes-1:0][NUM_CLASSES-1:0][HASH_W-1:0] h2_inverse_b_d;
+  logic        [BeatBytes-1:0][NUM_CLASSES-1:0][HASH_W-1:0] h2_inverse_a_q;
+  logic        [BeatBytes-1:0][NUM_CLASSES-1:0][HASH_W-1:0] h2_inverse_b_q;
 
   for (genvar j = 0; j < BeatBytes; j++) begin : g_h2_lane
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
@@ -122,15 +134,8 @@ module macl_sig_hash
       assign mixed_b = crc_b ^ h1_seed_q[c][SEED_W-1:HASH_W];
 
       for (genvar i = 0; i < HASH_W / 8; i++) begin : g_byte
-        macl_sig_sbox u_sbox_a (
-            .data_i(mixed_a[8*i+:8]),
-            .data_o(h2_sbox_a_d[j][c][8*i+:8])
-        );
-
-        macl_sig_sbox u_sbox_b (
-            .data_i(mixed_b[8*i+:8]),
-            .data_o(h2_sbox_b_d[j][c][8*i+:8])
-        );
+        assign h2_inverse_a_d[j][c][8*i+:8] = tower_inverse(mixed_a[8*i+:8]);
+        assign h2_inverse_b_d[j][c][8*i+:8] = tower_inverse(mixed_b[8*i+:8]);
       end
     end
   end
@@ -145,13 +150,13 @@ module macl_sig_hash
 
   always_ff @(posedge clk_i) begin
     if (h1_valid_q != '0) begin
-      h2_sbox_a_q <= h2_sbox_a_d;
-      h2_sbox_b_q <= h2_sbox_b_d;
+      h2_inverse_a_q <= h2_inverse_a_d;
+      h2_inverse_b_q <= h2_inverse_b_d;
     end
   end
 
   // ==========================================================================
-  // H3: MixColumns and second S-box layer
+  // H3: first output map, MixColumns and second S-box layer
   // ==========================================================================
   lane_class_t    h3_valid_q;
   macl_sig_hash_t [BeatBytes-1:0][NUM_CLASSES-1:0] h3_hash_d;
@@ -162,8 +167,8 @@ module macl_sig_hash
       logic [HASH_W-1:0] column_a;
       logic [HASH_W-1:0] column_b;
 
-      assign column_a = mix_column(h2_sbox_a_q[j][c]);
-      assign column_b = mix_column(h2_sbox_b_q[j][c]);
+      assign column_a = mix_column(from_tower_word(h2_inverse_a_q[j][c]));
+      assign column_b = mix_column(from_tower_word(h2_inverse_b_q[j][c]));
 
       for (genvar i = 0; i < HASH_W / 8; i++) begin : g_byte
         macl_sig_sbox u_sbox_a (

@@ -212,6 +212,14 @@ loads its tables through the registers.
    random_init:123, 124      Random initial state, reset, load and traffic
    irq_counters:125          Interrupt edges, mask, PACKETS, MATCHES and FRAMING against the model
    stopped_rise:133          STATUS.STOPPED first read as set in the cycle after the last event leaves
+   split_write:134           Writes with the address or the data held back while reads of the same
+                             register are answered with the old value, and with the held channel
+                             offered just after a read is taken, then the new value read
+   framing_clear:135         A FRAMING end event and a clear of FRAMING scanned over each other's
+                             cycle: the bit and irq_o stay set when both fall in one cycle, and follow
+                             the later of the two otherwise
+   tbl_cmd_unused:136        TBL_CMD with every unused bit set in pilot and entry reads, writes and
+                             refusals of every class, against the outcome with the bits clear
    latency:126               Latency of every event that finds the port free (Section 5.4)
    throughput:127            Traffic within the bound of Section 5.5 at full capacity: no intake stall
    records:128               Three-beat packets with two matches in the first beat

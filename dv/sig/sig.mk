@@ -44,6 +44,9 @@ TESTS += sig:random_init:123
 TESTS += sig:random_init:124
 TESTS += sig:irq_counters:125
 TESTS += sig:stopped_rise:133
+TESTS += sig:split_write:134
+TESTS += sig:framing_clear:135
+TESTS += sig:tbl_cmd_unused:136
 
 # Targets
 TESTS += sig:latency:126

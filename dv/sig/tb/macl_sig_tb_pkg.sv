@@ -1141,7 +1141,7 @@ package macl_sig_tb_pkg;
       if (addr >= REG_COUNT0 && addr <= REG_COUNT0 + 8) begin
         cls = int'((addr - REG_COUNT0) >> 2);
         merged = (count[cls] & ~strobe_mask(strb)) | (data & strobe_mask(strb));
-        if (merged[11:0] > CAPACITY[cls]) return ERR_COUNT_RANGE;
+        if (merged > CAPACITY[cls]) return ERR_COUNT_RANGE;
       end
       return NO_ERROR;
     endfunction

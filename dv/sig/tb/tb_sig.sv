@@ -1755,6 +1755,405 @@ module tb_sig;
   endtask
 
   // --------------------------------------------------------------------------
+  // Write channels apart (finding 4)
+  // --------------------------------------------------------------------------
+  // One channel of a write is taken and the other held back while reads run.
+  // With race set, the held channel is offered k edges after the handshake of
+  // a read, which must still be answered first with the value before the
+  // write.
+  task automatic split_write(bit [11:0] addr, bit [31:0] data, bit addr_first, bit race,
+                             int unsigned k);
+    bit     [31:0] value;
+    bit     [31:0] unused_data;
+    bit     [ 1:0] resp;
+    int            code;
+    longint        at;
+
+    code = regs.check_write(addr, data, 4'hF);
+    if (addr_first) begin
+      tb_if.s_axi_awvalid_i <= 1'b1;
+      tb_if.s_axi_awaddr_i  <= addr;
+      tb_if.s_axi_awprot_i  <= 3'(rng.next32());
+      axi.handshake("AW", addr, at, unused_data, resp);
+      tb_if.s_axi_awvalid_i <= 1'b0;
+    end else begin
+      tb_if.s_axi_wvalid_i <= 1'b1;
+      tb_if.s_axi_wdata_i  <= data;
+      tb_if.s_axi_wstrb_i  <= 4'hF;
+      axi.handshake("W", addr, at, unused_data, resp);
+      tb_if.s_axi_wvalid_i <= 1'b0;
+    end
+
+    if (race) begin
+      fork
+        regs.read(addr, value, 1);
+        begin
+          @(negedge clk_i);
+          while (tb_if.s_axi_arvalid_i !== 1'b1 || tb_if.s_axi_arready_o !== 1'b1) @(negedge clk_i);
+          @(posedge clk_i);
+          repeat (k) @(posedge clk_i);
+          split_second(addr, data, addr_first);
+        end
+      join
+    end else begin
+      for (int i = 0; i <= int'(k); i++) begin
+        regs.read(addr, value);
+        regs.read(REG_STAGE_META, value);
+        wait_cycles(rng.below(4));
+        if (tb_if.s_axi_bvalid_o !== 1'b0) begin
+          port_errors++;
+          $display("[%0t] AXI ERROR: B response for %h before its %s was taken", $time, addr,
+                   addr_first ? "data" : "address");
+        end
+      end
+      split_second(addr, data, addr_first);
+    end
+
+    tb_if.s_axi_bready_i <= 1'b1;
+    axi.handshake("B", addr, at, unused_data, resp);
+    tb_if.s_axi_bready_i <= 1'b0;
+    if (code == NO_ERROR) begin
+      if (resp !== RESP_OKAY)
+        regs.error($sformatf("split write %h data %h: resp %0d, expected OKAY", addr, data, resp));
+      regs.apply_write(addr, data, 4'hF);
+    end else begin
+      regs.refused++;
+      if (resp !== RESP_SLVERR)
+        regs.error(
+            $sformatf(
+            "split write %h data %h: resp %0d, expected SLVERR (bit %0d)", addr, data, resp, code));
+      regs.err_status[code] = 1'b1;
+    end
+    regs.read(addr, value);
+  endtask
+
+  task automatic split_second(bit [11:0] addr, bit [31:0] data, bit addr_first);
+    bit     [31:0] unused_data;
+    bit     [ 1:0] unused_resp;
+    longint        at;
+
+    if (addr_first) begin
+      tb_if.s_axi_wvalid_i <= 1'b1;
+      tb_if.s_axi_wdata_i  <= data;
+      tb_if.s_axi_wstrb_i  <= 4'hF;
+      axi.handshake("W", addr, at, unused_data, unused_resp);
+      tb_if.s_axi_wvalid_i <= 1'b0;
+      tb_if.s_axi_wdata_i  <= rng.next32();
+    end else begin
+      tb_if.s_axi_awvalid_i <= 1'b1;
+      tb_if.s_axi_awaddr_i  <= addr;
+      tb_if.s_axi_awprot_i  <= 3'(rng.next32());
+      axi.handshake("AW", addr, at, unused_data, unused_resp);
+      tb_if.s_axi_awvalid_i <= 1'b0;
+      tb_if.s_axi_awaddr_i  <= 12'(rng.next32());
+    end
+  endtask
+
+  task automatic test_split_write();
+    bit [11:0] addr;
+    bit [31:0] data;
+    int        cls;
+    int        races;
+    int        holds;
+    int        pick;
+
+    load_random_full();
+    random_traffic(20, 1, 200);
+    drain();
+    stop_matcher();
+    for (int i = 0; i < 64; i++) begin
+      pick = rng.below(4);
+      case (pick)
+        0: begin
+          addr = REG_STAGE_BYTES0 + 12'(4 * rng.below(STAGE_WORDS));
+          data = rng.next32();
+        end
+        1: begin
+          addr = REG_STAGE_PILOT;
+          data = rng.next32();
+        end
+        2: begin
+          addr = seed_addr(rng.below(NUM_CLASSES), rng.chance(50));
+          data = rng.next32();
+        end
+        default: begin
+          cls  = rng.below(NUM_CLASSES);
+          addr = count_addr(cls);
+          data = rng.below(CAPACITY[cls] + 1);
+          if (rng.chance(25)) data[12+rng.below(20)] = 1'b1;
+        end
+      endcase
+      if (i % 2 == 0) holds++;
+      else races++;
+      split_write(addr, data, i % 4 < 2, i % 2 == 1, rng.below(3));
+    end
+    $display("[%s] %0d split writes with reads held between, %0d with a read racing", test_name,
+             holds, races);
+    regs.check_reg(REG_ERR_STATUS);
+    regs.write(REG_ERR_STATUS, 32'h7F);
+    for (int c = 0; c < NUM_CLASSES; c++) s_reload_seed(c);
+    readback_sample(2);
+    enable_matcher();
+    random_traffic(60, 1, 300);
+    drain();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // FRAMING set and cleared in one cycle (finding 5)
+  // --------------------------------------------------------------------------
+  // The write to ERR_STATUS takes effect a fixed number of edges after its
+  // handshake. That delay is measured first through the fall of irq_o, which
+  // follows the clear by the same cycle as its rise follows a set.
+  longint race_latency;
+
+  task automatic race_set_framing();
+    macl_sig_packet p;
+
+    if (sb.sticky_framing) return;
+    p = make_packet('{8'h01, 8'h02, 8'h03, 8'h04, 8'h05});
+    p.keep[0] = 8'h1B;
+    send(p);
+    drain();
+    check(sb.sticky_framing == 1, "FRAMING not expected after a framing packet");
+  endtask
+
+  // Raw write of 1 to FRAMING, returns the edge at which both channels were
+  // taken
+  task automatic race_clear(output longint taken);
+    bit [1:0] resp;
+
+    axi.write(REG_ERR_STATUS, 32'h1, 4'hF, resp, 1);
+    check(resp == RESP_OKAY, "ERR_STATUS write refused");
+    taken = axi.aw_edge > axi.w_edge ? axi.aw_edge : axi.w_edge;
+  endtask
+
+  task automatic race_calibrate();
+    longint taken;
+    longint fall;
+
+    for (int i = 0; i < 3; i++) begin
+      race_set_framing();
+      check_irq("FRAMING set before the clear");
+      fall = irq_fall_edge;
+      race_clear(taken);
+      sb.sticky_framing = 0;
+      wait_cycles(8);
+      check(irq_fall_edge != fall && tb_if.irq_o === 1'b0, "irq_o did not fall after the clear");
+      if (i == 0) race_latency = irq_fall_edge - taken;
+      check(irq_fall_edge - taken == race_latency, $sformatf(
+            "irq_o fell %0d edges after the write, earlier %0d", irq_fall_edge - taken, race_latency
+            ));
+    end
+    $display("[%s] irq_o falls %0d edges after the handshake of a FRAMING clear", test_name,
+             race_latency);
+  endtask
+
+  // The end event waits at the port and is handed over at a fixed edge, the
+  // clear starts write_wait edges after the release. Returns the predicted
+  // edge of the clear against the edge of the set.
+  task automatic race_trial(int unsigned write_wait, output int offset);
+    macl_sig_packet p;
+    longint         taken;
+    longint         fall;
+    longint         rise;
+    longint         handover;
+    bit             enabled;
+    bit             expected;
+    string          fell;
+    string          rose;
+
+    race_set_framing();
+    enabled = regs.irq_enable[ERR_FRAMING];
+    check_irq("FRAMING set before the trial");
+    fall = irq_fall_edge;
+    rise = irq_rise_edge;
+    mon.hold_low = 1;
+    p = make_packet('{8'h01, 8'h02, 8'h03});
+    p.keep[0] = 8'h05;
+    send(p);
+    while (tb_if.evt_valid_o !== 1'b1) @(negedge clk_i);
+    @(posedge clk_i);
+    wait_cycles(2);
+    fork
+      begin
+        repeat (3) @(negedge clk_i);
+        mon.force_ready = 1;
+      end
+      begin
+        repeat (write_wait) @(posedge clk_i);
+        race_clear(taken);
+      end
+    join
+    while (sb.outstanding() > 0) @(posedge clk_i);
+    handover = sb.last_handover;
+    mon.hold_low = 0;
+    wait_cycles(8);
+
+    // clear and set edges in the form of irq_o changes
+    offset = int'((taken + race_latency) - (handover + 2));
+    expected = offset <= 0;
+    sb.sticky_framing = expected;
+    fell = "never fell";
+    rose = "never rose";
+    if (irq_fall_edge != fall)
+      fell = $sformatf("fell %0d edges after it", irq_fall_edge - handover);
+    if (irq_rise_edge != rise)
+      rose = $sformatf("rose %0d edges after it", irq_rise_edge - handover);
+    $display("[%s] clear %0d edges after the FRAMING end event: irq_o %s, %s", test_name, offset,
+             fell, rose);
+    if (enabled) begin
+      if (offset == 0 && irq_fall_edge != fall) begin
+        port_errors++;
+        $display("[%0t] IRQ ERROR: clear and FRAMING in one cycle: irq_o fell at edge %0d", $time,
+                 irq_fall_edge);
+      end
+      if (offset != 0 && irq_fall_edge != taken + race_latency) begin
+        port_errors++;
+        $display("[%0t] IRQ ERROR: clear %0d edges from FRAMING: irq_o fell at %0d, expected %0d",
+                 $time, offset, irq_fall_edge, taken + race_latency);
+      end
+      if (offset < 0 && irq_rise_edge != handover + 2) begin
+        port_errors++;
+        $display("[%0t] IRQ ERROR: FRAMING after its clear: irq_o rose at %0d, expected %0d",
+                 $time, irq_rise_edge, handover + 2);
+      end
+    end
+    check_irq($sformatf("clear %0d edges from FRAMING", offset));
+    regs.check_reg(REG_ERR_STATUS);
+  endtask
+
+  task automatic test_framing_clear();
+    int offset;
+    int hits;
+    int early;
+    int late;
+    int hit_wait;
+
+    load_random_full();
+    random_traffic(20, 1, 200);
+    drain();
+    regs.write(REG_ERR_STATUS, 32'h7F);
+    regs.write(REG_IRQ_ENABLE, 32'h1);
+    race_calibrate();
+    hit_wait = -1;
+    for (int unsigned w = 0; w <= 12; w++) begin
+      race_trial(w, offset);
+      if (offset == 0) begin
+        hits++;
+        hit_wait = w;
+      end else if (offset < 0) begin
+        early++;
+      end else begin
+        late++;
+      end
+    end
+    $display("[%s] %0d clears in the cycle of the FRAMING end event, %0d before, %0d after",
+             test_name, hits, early, late);
+    check(hits > 0, "no clear landed in the cycle of the FRAMING end event");
+    check(early > 0 && late > 0, "the scan did not bracket the FRAMING end event");
+
+    // same cycle with the interrupt masked, then enabled again
+    regs.write(REG_IRQ_ENABLE, 32'h0);
+    race_trial(hit_wait, offset);
+    check(offset == 0, "masked trial missed the cycle of the FRAMING end event");
+    regs.write(REG_IRQ_ENABLE, 32'h1);
+    check_irq("FRAMING unmasked");
+    race_trial(hit_wait, offset);
+    check(offset == 0, "repeated trial missed the cycle of the FRAMING end event");
+    random_traffic(40, 1, 200);
+    drain();
+    check_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Unused TBL_CMD bits (finding 6)
+  // --------------------------------------------------------------------------
+  localparam bit [31:0] TBL_CMD_UNUSED = 32'hFEFE_C800;
+
+  task automatic unused_entry_check(int cls, int index, bit [31:0] words[9]);
+    bit [31:0] data;
+
+    regs.write_entry(cls, index, words);
+    regs.write(REG_TBL_CMD, tbl_cmd(cls, 1, index, 0) | TBL_CMD_UNUSED);
+    regs.write(REG_TBL_CMD, tbl_cmd(cls, 1, index, 1) | TBL_CMD_UNUSED);
+    for (int k = 0; k < STAGE_WORDS; k++) regs.read(REG_RB_BYTES0 + 12'(4 * k), data);
+    regs.read(REG_RB_META, data);
+    regs.read(REG_RB_PILOT, data);
+  endtask
+
+  task automatic test_tbl_cmd_unused();
+    bit [31:0] words  [9];
+    bit [31:0] changed[9];
+    bit [31:0] data;
+    int        index;
+    int        bucket;
+    int        length;
+    bit [15:0] pilot;
+
+    load_random_full();
+    random_traffic(20, 1, 200);
+    drain();
+    stop_matcher();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int i = 0; i < 6; i++) begin
+        // pilot written and read with the bits set, then restored
+        bucket = (i == 0) ? CAPACITY[c] / 4 - 1 : rng.below(CAPACITY[c] / 4);
+        pilot  = 16'(macl_sig_table_pilot(c, bucket));
+        regs.write(REG_STAGE_PILOT, {16'h0, ~pilot});
+        regs.write(REG_TBL_CMD, tbl_cmd(c, 0, bucket, 0) | TBL_CMD_UNUSED);
+        regs.write(REG_TBL_CMD, tbl_cmd(c, 0, bucket, 1) | TBL_CMD_UNUSED);
+        regs.read(REG_RB_PILOT, data);
+        regs.read(REG_RB_META, data);
+        regs.write(REG_STAGE_PILOT, {16'h0, pilot});
+        regs.write(REG_TBL_CMD, tbl_cmd(c, 0, bucket, 0) | (TBL_CMD_UNUSED & rng.next32()));
+        regs.read_pilot(c, bucket);
+
+        // entry changed with the bits set, then restored
+        index = (i == 0) ? macl_sig_table_count(c) - 1 : rng.below(macl_sig_table_count(c));
+        for (int k = 0; k < 9; k++) words[k] = macl_sig_table_entry_word(c, index, k);
+        length = rng.range(MIN_LEN[c], MAX_LEN[c]);
+        for (int k = 0; k < 8; k++) changed[k] = rng.next32();
+        changed[8] = {10'h0, 6'(length), 16'(rng.next32())};
+        unused_entry_check(c, index, changed);
+        unused_entry_check(c, index, words);
+        regs.read_entry(c, index);
+      end
+
+      // refusals as with the bits clear
+      regs.write(REG_TBL_CMD, tbl_cmd(3, 0, 0, 1) | TBL_CMD_UNUSED);
+      regs.write(REG_TBL_CMD, tbl_cmd(3, 1, 0, 0) | TBL_CMD_UNUSED);
+      regs.write(REG_TBL_CMD, tbl_cmd(3, 0, 0, 0) | (TBL_CMD_UNUSED & rng.next32()));
+      regs.write(REG_TBL_CMD, tbl_cmd(3, 1, 0, 1) | (TBL_CMD_UNUSED & rng.next32()));
+      regs.write(REG_TBL_CMD, tbl_cmd(c, 0, CAPACITY[c] / 4, 1) | TBL_CMD_UNUSED);
+      regs.write(REG_TBL_CMD, tbl_cmd(c, 0, CAPACITY[c] / 4, 0) | TBL_CMD_UNUSED);
+      regs.write(REG_TBL_CMD, tbl_cmd(c, 0, 2047, 1) | TBL_CMD_UNUSED);
+      if (CAPACITY[c] < 2048) begin
+        regs.write(REG_TBL_CMD, tbl_cmd(c, 1, CAPACITY[c], 1) | TBL_CMD_UNUSED);
+        regs.write(REG_TBL_CMD, tbl_cmd(c, 1, 2047, 0) | TBL_CMD_UNUSED);
+      end
+      regs.write(REG_STAGE_META, {10'h0, 6'(MAX_LEN[c] + 1), 16'(rng.next32())});
+      regs.write(REG_TBL_CMD, tbl_cmd(c, 1, 0, 0) | TBL_CMD_UNUSED);
+      regs.write(REG_TBL_CMD, tbl_cmd(c, 1, 0, 1) | TBL_CMD_UNUSED);
+      regs.read(REG_TBL_CMD, data);
+      regs.write(REG_TBL_CMD, tbl_cmd(c, 1, 0, 1) | TBL_CMD_UNUSED, 4'hB);
+      regs.check_reg(REG_ERR_STATUS);
+      regs.read_entry(c, 0);
+      regs.read_pilot(c, 0);
+    end
+    regs.write(REG_ERR_STATUS, 32'h7F);
+    regs.check_reg(REG_ERR_STATUS);
+
+    // refused while running, as with the bits clear
+    enable_matcher();
+    regs.write(REG_TBL_CMD, tbl_cmd(0, 1, 0, 1) | TBL_CMD_UNUSED);
+    regs.write(REG_TBL_CMD, tbl_cmd(1, 0, 0, 0) | TBL_CMD_UNUSED);
+    regs.check_reg(REG_ERR_STATUS);
+    random_traffic(80, 1, 300);
+    drain();
+    check_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
   // Soak
   // --------------------------------------------------------------------------
   typedef enum int {
@@ -2823,6 +3222,9 @@ module tb_sig;
       "garbage_tables":     test_garbage_tables();
       "partial_sets":       test_partial_sets();
       "stopped_rise":       test_stopped_rise();
+      "split_write":        test_split_write();
+      "framing_clear":      test_framing_clear();
+      "tbl_cmd_unused":     test_tbl_cmd_unused();
       "soak":               test_soak(0);
       "soak_reset":         test_soak(1);
       default:              fail($sformatf("unknown test %s", name));

@@ -386,7 +386,7 @@ response and stay high. Every control output must be known in each of the
 6.4 Results
 -----------
 
-The netlist of the layout size has 100,273 cells, among them 14,962 flops
+The netlist of the layout size has 100,466 cells, among them 14,962 flops
 and 30 RAM macros (``fakeram7_2048x39``). Table 7 gives the figures of the
 last run of each test on it and on the RTL top. Every run passed, and every
 event that found the port free was presented exactly 16 cycles after its
@@ -398,11 +398,11 @@ beat.
    Run                    Events  Matches  Latencies   Beats      Stall   Cycles       Run time
                                            of 16                  cycles
    =====================  ======  =======  ==========  =========  ======  ===========  ========
-   sig_layout:traffic:60  1,213   813      768         14,973     1,149   91,544       9 s
-   sig_gate:traffic:61    1,334   934      843         16,138     1,048   92,426       24 s
+   sig_layout:traffic:60  1,213   813      768         14,973     1,149   91,544       10 s
+   sig_gate:traffic:61    1,334   934      843         16,138     1,048   92,426       18 s
    sig_reset_x            0       0        0           0          0       250          28 s
    =====================  ======  =======  ==========  =========  ======  ===========  ========
 
 Loading the tables takes about 74,000 of the cycles. The Verilator build of
-the netlist bench takes about 4.5 minutes, and the Icarus build about 1
+the netlist bench takes about 4 minutes, and the Icarus build about 1
 minute.

@@ -1761,6 +1761,9 @@ module tb_sig;
   // With race set, the held channel is offered k edges after the handshake of
   // a read, which must still be answered first with the value before the
   // write.
+  int split_overlaps;
+  int split_high_counts;
+
   task automatic split_write(bit [11:0] addr, bit [31:0] data, bit addr_first, bit race,
                              int unsigned k);
     bit     [31:0] value;
@@ -1770,6 +1773,7 @@ module tb_sig;
     longint        at;
 
     code = regs.check_write(addr, data, 4'hF);
+    if (code == ERR_COUNT_RANGE && data > 32'hFFF) split_high_counts++;
     if (addr_first) begin
       tb_if.s_axi_awvalid_i <= 1'b1;
       tb_if.s_axi_awaddr_i  <= addr;
@@ -1795,6 +1799,7 @@ module tb_sig;
           split_second(addr, data, addr_first);
         end
       join
+      if (at_second(addr_first) < axi.r_edge) split_overlaps++;
     end else begin
       for (int i = 0; i <= int'(k); i++) begin
         regs.read(addr, value);
@@ -1827,23 +1832,26 @@ module tb_sig;
     regs.read(addr, value);
   endtask
 
+  function automatic longint at_second(bit addr_first);
+    return addr_first ? axi.w_edge : axi.aw_edge;
+  endfunction
+
   task automatic split_second(bit [11:0] addr, bit [31:0] data, bit addr_first);
-    bit     [31:0] unused_data;
-    bit     [ 1:0] unused_resp;
-    longint        at;
+    bit [31:0] unused_data;
+    bit [ 1:0] unused_resp;
 
     if (addr_first) begin
       tb_if.s_axi_wvalid_i <= 1'b1;
       tb_if.s_axi_wdata_i  <= data;
       tb_if.s_axi_wstrb_i  <= 4'hF;
-      axi.handshake("W", addr, at, unused_data, unused_resp);
+      axi.handshake("W", addr, axi.w_edge, unused_data, unused_resp);
       tb_if.s_axi_wvalid_i <= 1'b0;
       tb_if.s_axi_wdata_i  <= rng.next32();
     end else begin
       tb_if.s_axi_awvalid_i <= 1'b1;
       tb_if.s_axi_awaddr_i  <= addr;
       tb_if.s_axi_awprot_i  <= 3'(rng.next32());
-      axi.handshake("AW", addr, at, unused_data, unused_resp);
+      axi.handshake("AW", addr, axi.aw_edge, unused_data, unused_resp);
       tb_if.s_axi_awvalid_i <= 1'b0;
       tb_if.s_axi_awaddr_i  <= 12'(rng.next32());
     end
@@ -1887,8 +1895,11 @@ module tb_sig;
       else races++;
       split_write(addr, data, i % 4 < 2, i % 2 == 1, rng.below(3));
     end
-    $display("[%s] %0d split writes with reads held between, %0d with a read racing", test_name,
-             holds, races);
+    $display(
+        "[%s] %0d split writes with reads held between, %0d with a read racing (%0d taken before its R), %0d count writes with high bits",
+        test_name, holds, races, split_overlaps, split_high_counts);
+    check(split_overlaps > 0, "no held channel was taken while a read waited for its R");
+    check(split_high_counts > 0, "no split count write had a bit set above bit 11");
     regs.check_reg(REG_ERR_STATUS);
     regs.write(REG_ERR_STATUS, 32'h7F);
     for (int c = 0; c < NUM_CLASSES; c++) s_reload_seed(c);

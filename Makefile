@@ -8,7 +8,7 @@ BUILD     ?= build
 JOBS      ?= $(shell nproc)
 # A sub-make that runs steps side by side joins the jobserver of a parallel
 # make, or else starts one of its own with JOBS slots
-PARALLEL   = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
+SUB_JOBS   = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(JOBS))
 VERILATOR ?= verilator
 SLANG     ?= slang
 YOSYS     ?= yosys

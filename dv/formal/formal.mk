@@ -42,7 +42,7 @@ formal:
 	@for dir in $(FORMAL_DIRS); do \
 	  ls $$dir/*.sby > /dev/null 2>&1 || echo "FAIL $$dir (no .sby file)"; \
 	done | tee $(FORMAL_OUT)/summary.txt
-	@$(MAKE) --no-print-directory $(PARALLEL) $(addprefix prove/,$(FORMAL_ORDER))
+	@$(MAKE) --no-print-directory $(SUB_JOBS) $(addprefix prove/,$(FORMAL_ORDER))
 	@passed=$$(grep -c '^PASS' $(FORMAL_OUT)/summary.txt); \
 	  failed=$$(grep -c '^FAIL' $(FORMAL_OUT)/summary.txt); \
 	  echo "$$passed passed, $$failed failed"; \

@@ -10,7 +10,7 @@ HASH_REF  := dv/sig/unit/hash/macl_sig_hash_ref.c
 # Shipped and formal beat widths in one bench
 BENCHES    += hash
 hash_TOP   := tb_sig_hash
-hash_SRCS  := +incdir+rtl/include rtl/sig/pkg/macl_sig_pkg.sv -f rtl/sig/hash/hash.f \
+hash_SRCS  := +incdir+rtl/include rtl/sig/pkg/macl_sig_pkg.sv $(SIG_LOOKUP_BIND_SRCS) -f rtl/sig/hash/hash.f \
               $(HASH_TB) $(HASH_REF)
 hash_FLAGS :=
 hash_DEPS  := $(HASH_TB) $(HASH_REF) rtl/sig/pkg/macl_sig_pkg.sv rtl/sig/hash/hash.f \

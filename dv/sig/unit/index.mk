@@ -7,7 +7,7 @@ SIG_INDEX_TB := dv/sig/unit/index/tb_sig_index_harness.sv dv/sig/unit/index/tb_s
 
 BENCHES          += sig_index
 sig_index_TOP    := tb_sig_index
-sig_index_SRCS   := +incdir+rtl/include rtl/sig/pkg/macl_sig_pkg.sv -f rtl/common/common.f \
+sig_index_SRCS   := +incdir+rtl/include rtl/sig/pkg/macl_sig_pkg.sv $(SIG_LOOKUP_BIND_SRCS) -f rtl/common/common.f \
                     -f rtl/sig/index/index.f $(SIG_INDEX_TB)
 sig_index_FLAGS  :=
 sig_index_DEPS   := $(SIG_INDEX_TB)

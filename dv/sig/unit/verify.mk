@@ -4,7 +4,7 @@
 # ============================================================================
 
 SIG_VERIFY_TB   := dv/sig/unit/verify/tb_sig_verify_harness.sv dv/sig/unit/verify/tb_sig_verify.sv
-SIG_VERIFY_SRCS := +incdir+rtl/include rtl/sig/pkg/macl_sig_pkg.sv -f rtl/common/common.f \
+SIG_VERIFY_SRCS := +incdir+rtl/include rtl/sig/pkg/macl_sig_pkg.sv $(SIG_LOOKUP_BIND_SRCS) -f rtl/common/common.f \
                    -f rtl/sig/verify/verify.f $(SIG_VERIFY_TB)
 
 BENCHES          += sig_verify

@@ -46,20 +46,20 @@ names are bench:test:seed as registered in the make fragments.
        and a count write with enable set and no traffic              SLVERR otherwise. Readback has its own registers.
        was taken as idle, so the next packet used pilots
        built for another count.
-   4   A read arrives while a write has its address taken  Low       None in the RTL. Wording proposed for the           sig:split_write:134 (address or data held back
-       but not yet its data. The register block serves               interface specification, Section 9.1: a write is    while reads are answered, and offered during
-       the read first, because it counts a write as                  waiting once both its address and its data have     a read)
-       waiting only once its address and data are both               been taken.
+   4   A read arrives while a write has its address taken  Low       None in the RTL. The interface specification,       sig:split_write:134 (address or data held back
+       but not yet its data. The register block serves               Section 9.1, now says that a write is waiting       while reads are answered, and offered during
+       the read first, because it counts a write as                  once both its address and its data have been        a read)
+       waiting only once its address and data are both               taken.
        held. The specification does not say when a write
        is waiting.
-   5   An end event with framing_err is handed over in     Low       None in the RTL. Wording proposed for Section 9.3:  sig:framing_clear:135 (a scan of the write
-       the cycle in which software writes 1 to                       an error in the cycle of a write that clears its    timing that must put one clear in the cycle of
+   5   An end event with framing_err is handed over in     Low       None in the RTL. Section 9.3 now says that an       sig:framing_clear:135 (a scan of the write
+       the cycle in which software writes 1 to                       error in the cycle of a write that clears its       timing that must put one clear in the cycle of
        ERR_STATUS.FRAMING. The register block keeps the              bit leaves the bit set.                             the end event, and the clears around it)
        bit set, and the interrupt with it, because a new
        error is applied after the clear. The
        specification does not say which wins.
-   6   A TBL_CMD write sets bit 11, just above INDEX,      Low       None in the RTL. Wording proposed for Section 9.4:  sig:tbl_cmd_unused:136 (every unused bit set
-       with INDEX below the limit. The register block                bits of TBL_CMD outside these fields are ignored.   in reads, writes and refusals of both tables
+   6   A TBL_CMD write sets bit 11, just above INDEX,      Low       None in the RTL. Section 9.4 now says that bits     sig:tbl_cmd_unused:136 (every unused bit set
+       with INDEX below the limit. The register block                of TBL_CMD outside its fields are ignored.          in reads, writes and refusals of both tables
        ignores every bit outside the fields and runs the                                                                 in every class)
        command. The specification does not say whether
        such bits are ignored or refused.

@@ -264,8 +264,8 @@ load the reset cut are then loaded again. Traffic is checked against a model
 started from scratch, and the tables that the reset left are read back in
 later rounds.
 
-A count write with a bit set above bit 11 is predicted by the soak itself,
-because the register predictor of the bench compares bits 11:0 only.
+A count write with a bit set above bit 11 is refused, and both the soak and
+the register predictor of the bench expect that from the whole written word.
 
 4 Formal proofs
 ===============

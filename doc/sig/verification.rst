@@ -118,11 +118,10 @@ run, which the README quotes.
 
 Exclusions share ``dv/coverage/exclusions.txt`` with the classifier, with the
 same rules. The signature matcher has one kind. The constant functions of
-the hash (``shift_bit``, ``crc_matrix`` and ``crc_offset`` in
-``macl_sig_crc``, ``sbox_table`` in ``macl_sig_sbox``) are called only to
-set localparams. Verilator evaluates them at elaboration, so the counters of
-their 38 lines never run. The XOR trees and the S-box table built from them
-are covered and checked by the hash vectors and ``TableCorners_A``. No
+the CRC (``shift_bit``, ``crc_matrix`` and ``crc_offset`` in
+``macl_sig_crc``) are called only to set localparams. Verilator evaluates
+them at elaboration, so the counters of their 20 lines never run. The XOR
+trees built from them are covered and checked by the hash vectors. No
 reachable line or branch of the block is excluded.
 
 2.3 Cover points

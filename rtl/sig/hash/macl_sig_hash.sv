@@ -134,8 +134,15 @@ module macl_sig_hash
       assign mixed_b = crc_b ^ h1_seed_q[c][SEED_W-1:HASH_W];
 
       for (genvar i = 0; i < HASH_W / 8; i++) begin : g_byte
-        assign h2_inverse_a_d[j][c][8*i+:8] = tower_inverse(mixed_a[8*i+:8]);
-        assign h2_inverse_b_d[j][c][8*i+:8] = tower_inverse(mixed_b[8*i+:8]);
+        macl_sig_gf_inverse u_inverse_a (
+            .data_i(mixed_a[8*i+:8]),
+            .data_o(h2_inverse_a_d[j][c][8*i+:8])
+        );
+
+        macl_sig_gf_inverse u_inverse_b (
+            .data_i(mixed_b[8*i+:8]),
+            .data_o(h2_inverse_b_d[j][c][8*i+:8])
+        );
       end
     end
   end

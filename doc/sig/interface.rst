@@ -274,14 +274,14 @@ The hash values are ``hA = M(a)`` and ``hB = M(b)``.
 The following vectors were computed with an independent implementation of
 this section.
 
-================== ================== ========== ========== ========== ==========
-Key                Seed               crcA       crcB       hA         hB
-================== ================== ========== ========== ========== ==========
-``abcd``           0                  0xED82CD11 0x92C80A31 0xEE8EEC97 0x1AF44D14
-``abcd``           0x0123456789ABCDEF 0xED82CD11 0x92C80A31 0x90297431 0x6FEC58B9
-``GET /cgi``       0                  0xAA85C52B 0xAB9BABDE 0xDA5DC2C3 0x2AA11787
+==================== ================== ========== ========== ========== ==========
+Key                  Seed               crcA       crcB       hA         hB
+==================== ================== ========== ========== ========== ==========
+``abcd``             0                  0xED82CD11 0x92C80A31 0xEE8EEC97 0x1AF44D14
+``abcd``             0x0123456789ABCDEF 0xED82CD11 0x92C80A31 0x90297431 0x6FEC58B9
+``GET /cgi``         0                  0xAA85C52B 0xAB9BABDE 0xDA5DC2C3 0x2AA11787
 ``0123456789abcdef`` 0xFEDCBA9876543210 0x68C4F033 0x42D3119E 0x1FFCAEC7 0xA82F207F
-================== ================== ========== ========== ========== ==========
+==================== ================== ========== ========== ========== ==========
 
 6.3 Index
 ---------

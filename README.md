@@ -14,12 +14,10 @@ bit-vector method with explicit range checkers of "A Scalable and Modular
 Architecture for High-Performance Packet Classification" (Sections 3 and 4),
 in its parallel low-latency arrangement.
 
-Every feature of the interface specification is built and tested at the
-top level. Every unit has passed its layout in `make pnr`, the stride bank
-and the register block in runs of the present tree and the other five in
-runs of the revision before. Release 1.0 waits for one `make pnr` over all
-seven units on the released tree (Known issues). The figures below name
-the make target that measured each.
+This is release 1.0 of the classifier. Every feature of the interface
+specification is built and tested at the top level, and all seven units
+passed their layouts in one `make pnr` on the released tree. The figures
+below name the make target that measured each.
 
 ## Block diagram
 
@@ -99,11 +97,11 @@ with `FLOW_HOME` pointing to the flow.
 | elab     | Yosys reads the shipped and formal-size builds of both blocks, checks for latches, loops, undriven and multiply driven nets |
 | test     | Unit and top-level testbenches on fixed seeds, random initial state, assertions and bound checkers on, coverage data per test |
 | coverage | Merges the coverage data of the last `make test`: lines and branches of `rtl/` per unit of each block against 90 %, every cover bin of both test plans, exclusions in `dv/coverage/exclusions.txt` |
-| formal   | SymbiYosys proofs of order, progress and update atomicity at the formal size (`dv/formal`), and of the matcher's event flow (`dv/sig/formal`) |
+| formal   | SymbiYosys proofs of order, progress and update atomicity at the formal size (`dv/formal`), and of the matcher's event flow and lookup path (`dv/sig/formal`) |
 | mutants  | Every row of `dv/mutants/mutants.tsv` and `dv/sig/mutants/mutants.tsv` applied to its own copy and run against its test or eqy proof |
 | synth    | OpenROAD flow synthesis of the whole top at ASAP7, setup at WC and hold at BC before placement with the worst path of each stage (`SIZE=full` by default; `TOP=sig` for the signature matcher) |
-| pnr      | Layout of each unit named in `syn/Makefile` alone, at the layout size and from the one `syn/config.mk` and `syn/constraint.sdc`, then sign-off timing and the check `syn/check_pnr.py` over every unit |
-| netlist  | Gate-level tests of the synthesized top of `make synth SIZE=layout` (run first with the same `BUILD`; `NETLIST=` names another netlist), see `dv/netlist/netlist.mk` |
+| pnr      | Layout of each unit named in `syn/Makefile` alone, at the layout size and from the one `syn/config.mk` and `syn/constraint.sdc`, then sign-off timing and the check `syn/check_pnr.py` over every unit (`TOP=sig` for the matcher's units) |
+| netlist  | Gate-level tests of the synthesized tops of `make synth SIZE=layout` and `make synth TOP=sig SIZE=layout` (run both first with the same `BUILD`; `NETLIST=` and `SIG_NETLIST=` name other netlists), see `dv/netlist/netlist.mk` and `dv/sig/netlist.mk` |
 
 ## Measured results
 
@@ -120,11 +118,11 @@ row says otherwise.
 | Doorbell to commit (W to B handshake, four doorbells back to back) | within 300 cycles | 2 to 6 cycles in IPv4 and IPv6 banks; the fourth write-back ends 972 to 974 cycles after its doorbell | make test (upd:burst4) |
 | Write-back of one entry after it reaches the head of the queue, saturating keys, readback sharing slots | at most 275 cycles (Write rule) and 35 cycles (other commands), interface specification Section 8.3 | 272 cycles for 30 Write rules, 32 cycles for 6 other commands; a full queue of four Write rules empty 1,090 cycles after its last doorbell (bound 1,100) | make test (upd:queue_drain) |
 | QUEUE_FULL refusal with software retrying at once | at most 275 cycles plus one retry | 267 cycles from the first refused W to the accepted W (89 refusals), retries 3 cycles apart | make test (upd:queue_drain) |
-| Tests | every test passes | 245 on the CI test list of both blocks (160 of the classifier, 85 of the signature matcher), all passed in the final `.ci/run`; 0 known failures | make test |
+| Tests | every test passes | 255 on the CI test list of both blocks (160 of the classifier, 95 of the signature matcher), all passed in the final `.ci/run`; 0 known failures | make test |
 | Line coverage of `rtl/` | 90 % per unit | 100 % in every unit (898 of 898 lines) after the exclusions, final `.ci/run` | make coverage |
 | Branch coverage of `rtl/` | 90 % per unit | 100 % in every unit (280 of 280 branches), same run | make coverage |
 | Cover bins of the test plan | every bin hit | 160 of 160, same run | make coverage |
-| Order, latency and progress proofs, formal size | complete | order, progress of intake and progress of the engine proved by k-induction (k = 18); every proof file of both blocks (16) passed in the final `.ci/run` | make formal |
+| Order, latency and progress proofs, formal size | complete | order, progress of intake and progress of the engine proved by k-induction (k = 18); every proof file of both blocks (28) passed in the final `.ci/run` | make formal |
 | Update atomicity proof, formal size | depth 90 or induction | complete by k-induction, two proofs: the whole committed rule set (doorbell k=6, state k=2, lookup k=15) and one rule at a time (k=4 to 16); cover points of review findings 4 and 10 reached; bounded port-level proof at depth 26 kept | make formal |
 | Mutants | every row killed, equivalent or waived (at most two) | 41 rows: 36 killed, 3 proved equivalent by eqy (m26, m27, m36), 2 waived (m30, m38), in the final `.ci/run` | make mutants |
 | Setup at WC, 533 MHz, before placement, shipped build | 0 ps or more | +587.8 ps, no violating endpoint, worst path from the engine queue head to key_ready_o (13 cells) | make synth |
@@ -132,10 +130,10 @@ row says otherwise.
 | Standard cells and macros, shipped build | none | 220,410 cells (30,032 um2), 2,688 fakeregfile_64x64 and 2 fakeram7_2048x39 (635,981 um2) | make synth |
 | Setup at WC / hold at BC before placement, whole top at the layout size | 0 ps or more | +766.2 ps / -31.6 ps on 7,794 endpoints (left to hold repair after clock tree synthesis) | make synth SIZE=layout |
 | Whole top at the layout size, cells and macros | none | 64,823 cells, 64 fakeregfile_64x64, 1 fakeram7_2048x39 | make synth SIZE=layout |
-| Layout of every unit: routed nets, router DRC, setup at WC and hold at BC after routing, 533 MHz | every net routed, no DRC violation, 0 ps or more | 7 of 7 units passed (table below), in runs of the last two revisions; one `make pnr` over all seven on the released tree has not run (Known issues) | make pnr |
+| Layout of every unit: routed nets, router DRC, setup at WC and hold at BC after routing, 533 MHz | every net routed, no DRC violation, 0 ps or more | 7 of 7 units passed (table below) in one `make pnr` on the released tree, the stride bank alone first and the other six three at a time | make pnr |
 | Gate-level reset from X, synthesized layout netlist | every control output known | passed, key_ready_o high 4 cycles after reset | make netlist (netlist-reset) |
 | Gate-level update test, synthesized layout netlist | passes | passed: 3,601 results checked against the model with latency 16, each key type hitting each bank in each mode (456 to 1,266 hits), a rule rewritten with a new action and deleted (524 action checks), 34 doorbells with W to B in 2 to 6 cycles | make netlist (netlist-update) |
-| CI wall time | about half an hour | 53 minutes for both blocks (3,177 s: lint 221 s, elab 177 s, test 1,409 s, coverage 3 s, mutants 1,367 s for 71 rows, with the proofs beside them) on 8 cores shared with a layout of the stride bank and, for its first part, the classifier's synthesis; not measured alone (Known issues) | .ci/run |
+| CI wall time, machine to itself | about half an hour | 27.7 minutes for both blocks (1,660 s on a fresh clone with an empty HOME and an empty compiler cache, with the layouts and syntheses of the machine stopped for its duration; every target started at once: lint 26 s, elab 31 s, formal 632 s, test 1,657 s, mutants 1,445 s for 71 rows, coverage 3 s after the tests); 12,897 s of CPU on 8 cores | .ci/run |
 
 The worst setup path of each stage of the shipped build at WC before
 placement, from the same `make synth` run (`timing_stages.rpt`), is given
@@ -166,17 +164,23 @@ without wires and covers data pins of flops and macros and every output.
 
 The layout of each unit from `make pnr` is given below (`syn/check_pnr.py`
 over the sign-off reports `6_signoff.rpt`). Cells are counted after
-synthesis. Slacks are the worst of each check after routing, in ps.
+synthesis. Slacks are the worst of each check after routing, in ps. Run
+times are wall times of the flow with three layouts and other builds on the
+8-core machine.
 
-| Unit | Cells | Macros | Setup WC | Hold BC | Hold WC | Setup BC | Nets, unrouted | Router DRC | Result |
-|------|------:|--------|------:|------:|------:|------:|------|------:|--------|
-| macl_key_frontend (shipped strides) | 6,117 | none | +6.1 | +13.9 | +84.6 | +201.7 | 8,537, 0 | 0 | passed |
-| macl_range_bank | 11,607 | none | +9.7 | +15.5 | +68.7 | +178.2 | 17,133, 0 | 0 | passed |
-| macl_stride_bank | 1,652 | 32 fakeregfile_64x64 | +157.9 | +26.0 | +38.3 | +304.7 | 8,606, 0 | 0 | passed |
-| macl_match_reduce | 9,845 | none | +151.8 | +10.7 | +75.4 | +300.9 | 15,057, 0 | 0 | passed |
-| macl_resolver | 6,298 | 1 fakeram7_2048x39 | +41.2 | +20.3 | +118.0 | +252.6 | 8,394, 0 | 0 | passed |
-| macl_update_engine | 11,597 | none | +96.1 | +9.7 | +61.6 | +278.7 | 18,354, 0 | 0 | passed |
-| macl_csr | 11,737 | none | +6.2 | +17.5 | +85.3 | +184.9 | 18,572, 0 | 0 | passed |
+| Unit | Cells | Macros | Setup WC | Hold BC | Hold WC | Setup BC | Nets, unrouted | Router DRC | Run time | Result |
+|------|------:|--------|------:|------:|------:|------:|------|------:|------:|--------|
+| macl_key_frontend (shipped strides) | 6,117 | none | +6.1 | +13.9 | +84.6 | +201.7 | 8,537, 0 | 0 | 76 min | passed |
+| macl_range_bank | 11,607 | none | +2.5 | +14.4 | +61.3 | +203.4 | 16,969, 0 | 0 | 107 min | passed |
+| macl_stride_bank | 1,652 | 32 fakeregfile_64x64 | +157.9 | +26.0 | +38.3 | +304.7 | 8,606, 0 | 0 | 51 min, alone | passed |
+| macl_match_reduce | 9,845 | none | +151.8 | +10.7 | +75.4 | +300.9 | 15,057, 0 | 0 | 38 min | passed |
+| macl_resolver | 6,298 | 1 fakeram7_2048x39 | +41.2 | +20.3 | +118.0 | +252.6 | 8,394, 0 | 0 | 26 min | passed |
+| macl_update_engine | 11,597 | none | +96.1 | +9.7 | +61.6 | +278.7 | 18,354, 0 | 0 | 26 min | passed |
+| macl_csr | 11,737 | none | +6.2 | +17.5 | +85.3 | +184.9 | 18,572, 0 | 0 | 90 min | passed |
+
+The released tree's `make synth` (full and layout size) and `make netlist`
+reproduced the figures above to the last digit, and the layouts of the
+stride bank and the register block reproduced those of their earlier runs.
 
 ## Signature matcher
 
@@ -232,20 +236,26 @@ shipped build (8-byte beats, capacities 1,024, 2,048 and 1,024).
 | Intake rate within the throughput bound, full capacity | one beat per cycle, no intake stall | 11,932 beats in 11,932 cycles, no stall (largest event excess over a run of beats 2); three-beat packets with two matches in the first beat, 1,200 beats in 1,200 cycles | make test (sig:throughput:127, sig:records:128) |
 | Burst beyond the slack of 16 events (24 events a beat) | intake throttled, nothing lost | first stall after 33 beats, 100 beats in 1,623 cycles with the event port busy 2,376 of 2,441 cycles, every event matched the model, then one beat per cycle again | make test (sig:slack_burst:129) |
 | Capacity | 4,096 signatures, every class full, random and structured | random, 4-byte counter, ASCII number and shared-prefix sets at full capacity in every class built with the first seed and matched the model | make test (sig:random_full:101, sig:structured_*:102-104, sig_model:selftest:1) |
-| Tests of the matcher | every test passes | 85 on the CI test list (33 top-level, 51 unit and checker bench tests, the C model self-test), all passed in the final `.ci/run` | make test |
-| Mutants of the matcher | 30 rows, every row killed, equivalent or waived (at most two) | 30 rows: 27 killed, 2 proved equivalent by eqy (s22, s27), 1 waived (s26), in the final `.ci/run` | make mutants |
-| Line coverage of `rtl/sig` | 90 % per unit | 100 % in every unit (541 of 541 lines), final `.ci/run` | make coverage |
+| Tests of the matcher | every test passes | 95 on the CI test list (41 top-level, among them 5 soak runs of 90,000 cycles mixing reloads, traffic, register accesses and resets; 52 unit and checker bench tests; the layout-size traffic test; the C model self-test), all passed in the final `.ci/run` | make test |
+| Mutants of the matcher | 30 rows, every row killed, equivalent or waived (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy (s22), 1 waived (s26), in the final `.ci/run` | make mutants |
+| Line coverage of `rtl/sig` | 90 % per unit | 100 % in every unit (546 of 546 lines), final `.ci/run` | make coverage |
 | Branch coverage of `rtl/sig` | 90 % per unit | 100 % in every unit (198 of 198 branches) | make coverage |
 | Cover bins of the test plan | every bin hit | 83 of 83, same run | make coverage |
 | Event flow proof, formal size | complete | order, one end event per packet, credits, latency of 16 and progress proved by k-induction (k = 1, base depth 4); cover run to depth 40 | make formal |
-| Setup at WC, 533 MHz, before placement | 0 ps or more | +409.9 ps, no violating endpoint, worst path from the class count through v x n to the index register (29 cells) | make synth TOP=sig |
-| Hold at BC before placement | 0 ps or more | -42.3 ps on 8,851 endpoints with ideal clocks (2,552 macro pins, 6,299 flops), left to hold repair after clock tree synthesis | make synth TOP=sig |
-| Standard cells and macros | none | 560,803 cells (66,294 um2), 120 fakeram7_2048x39 (406,437 um2): 112 for the entry tables, 8 for the class-1 pilot tables | make synth TOP=sig |
+| Lookup path proofs, 2-byte beats, capacities 8, 16 and 8 | complete, or bounded with the depth stated | index (latency, count gating, index below the count, pilot broadcast and readback) by k-induction (k = 6) and its formula bounded at depth 12; verify (hit exactly on a length and byte match, ID, latency, broadcast, readback) by k-induction (k = 4); hash against the specification's function bounded at depth 6 per lane and class, with its cut points proved apart; all 12 passed in the final `.ci/run` | make formal |
+| Setup at WC, 533 MHz, before placement | 0 ps or more | +409.9 ps, no violating endpoint, worst path from the class count through v x n to the index register (29 cells); measured with the table S-boxes, before the composite-field S-box | make synth TOP=sig |
+| Hold at BC before placement | 0 ps or more | -42.3 ps on 8,851 endpoints with ideal clocks (2,552 macro pins, 6,299 flops), left to hold repair after clock tree synthesis; measured with the table S-boxes | make synth TOP=sig |
+| Standard cells and macros | none | 560,803 cells (66,294 um2) with the table S-boxes, 120 fakeram7_2048x39 (406,437 um2): 112 for the entry tables, 8 for the class-1 pilot tables. The hash unit alone went from 255,440 to 131,299 cells with the composite-field S-box | make synth TOP=sig |
+| Setup at WC / hold at BC before placement, layout size (2-byte beats, capacities 256, 2,048 and 256) | 0 ps or more | +311.4 ps (window register through the class-2 CRC, seed and field inverse to the H2 register, 26 cells) / -42.3 ps on 5,255 endpoints, left to hold repair after clock tree synthesis | make synth TOP=sig SIZE=layout |
+| Cells and macros at the layout size | none | 100,369 cells (14,380 um2), 30 fakeram7_2048x39 (101,609 um2) | make synth TOP=sig SIZE=layout |
 | Table memory | 5.3 Mbit | 5,226,496 logical bits: entry tables 5,152,768 (8 copies), class-1 pilots 65,536 (8 copies), class-0 and class-2 pilots 8,192 in flip-flops (one array each with 8 read ports). The macros hold 9,584,640 bits, 54 % used | make synth TOP=sig |
 
 The worst setup path of each stage of the matcher's shipped build at WC
-before placement, from `make synth TOP=sig` (`timing_stages.rpt`), is given
-below. Cells counts the cells between the start and end pins.
+before placement, from `make synth TOP=sig` (`timing_stages.rpt`) with the
+table S-boxes, is given below. Cells counts the cells between the start and
+end pins. The hash rows have changed since: the H2 register now holds the
+field inverse of the first S-box layer, and at the layout size H1 to H2 has
++311 ps (26 cells) and H2 to H3 +600 ps (22 cells).
 
 | Stage boundary | Worst path | Slack (ps) | Cells |
 |----------------|------------|-----------:|------:|
@@ -272,6 +282,19 @@ below. Cells counts the cells between the start and end pins.
 | Reset synchronizer | first to second stage | +1,707 | 1 |
 | Outputs | enable register to pay_ready_o | +1,115 | 3 |
 
+The matcher's unit layouts from `make pnr TOP=sig` are given below, in the
+form of the classifier's table. Units not listed as passed had not finished
+when this was written.
+
+| Unit | Cells | Macros | Setup WC | Hold BC | Hold WC | Setup BC | Nets, unrouted | Router DRC | Run time | Result |
+|------|------:|--------|------:|------:|------:|------:|------|------:|------:|--------|
+| macl_sig_frontend (shipped size) | 1,986 | none | +104.4 | +15.8 | +76.7 | +280.0 | 3,172, 0 | 0 | 8 min | passed |
+| macl_sig_csr (shipped size) | 5,745 | none | +93.5 | +12.1 | +86.5 | +279.4 | 8,970, 0 | 0 | 18 min | passed |
+| macl_sig_verify | 3,985 | 28 fakeram7_2048x39 | | | | | | | | not finished |
+| macl_sig_index | | | | | | | | | | not finished |
+| macl_sig_events | | | | | | | | | | not finished |
+| macl_sig_hash | | | | | | | | | | not started |
+
 ## Known issues
 
 Each entry names a missed target, a missing check or a weakness, with its
@@ -279,19 +302,12 @@ reason. No feature is missing, and no fault is known that corrupts data or
 hangs the block. A test listed in `dv/known_failures.txt` would still run in
 CI and be reported as a known failure. That list is empty.
 
-- Release 1.0 is not declared, because `make pnr` has not run over all
-  seven units on one tree. The stride bank passed on its second attempt
-  (hold repaired with 50 ps to spare, after the first attempt missed hold at
-  BC by 7.2 ps on three write-mask pins) and the register block passed with
-  its shadow bound write registered, both on the present tree. The key front
-  end, range bank, match reduction, resolver and update engine passed in
-  runs of the revision before. Their RTL is unchanged since, except that
-  the one-port RAM wrapper gained a path for words wider than 39 bits, which
-  no classifier memory uses.
-  The range bank's shadow write input now has the default budget, an easier
-  constraint than the one it passed with. The stride bank's clock skew is
-  large though timing is met: in its first attempt the clock latency at WC
-  was about 300 to 540 ps at the macros and 300 to 700 ps at the registers.
+- The stride bank's clock skew is large though timing is met: the clock
+  latency at WC is about 300 to 540 ps at the macros and 300 to 700 ps at
+  the registers, because its macro clock tree is not balanced to the
+  register tree (architecture specification, Section 9.5). Its layout needs
+  the machine to itself (12.3 GB at detailed routing), and the register
+  block's takes 90 minutes, most of it in detailed routing.
 - The layout is made unit by unit, because the whole top has 64,741 cells
   at the layout size, past the 40,000 up to which the flow lays out a block
   whole. The wires between units, the reset net from the synchronizer and
@@ -317,38 +333,63 @@ CI and be reported as a known failure. That list is empty.
 - The atomic take-over of a checker bound set by Commit checkers is not in a
   proof, because at the formal size the checker hits lie outside the key. It
   is checked in simulation (upd:commit_shadow).
-- CI took 53 minutes for both blocks against its aim of about half an
-  hour, on 8 cores shared with a layout of the stride bank (up to 11 GB) and,
-  for its first 30 minutes, the classifier's synthesis and gate-level tests.
-  `make test` took 1,409 s and `make mutants` 1,367 s, and the targets
-  already run their tests, builds and rows in parallel on every core. It was
-  not timed with the machine to itself, because the stride bank layout, which
-  needs the machine alone, took the last hour and a half. The 13 mutant rows
-  of the matcher's register block each rebuild the full top-level bench.
+- CI keeps the 8 cores busy for all of its 27.7 minutes, so it has little
+  margin against the half-hour aim, and a loaded machine stretches it (the
+  same work took 53 minutes beside a layout). Its longest chain is the
+  matcher's mutant s9, whose register block never starts the matcher, so its
+  test runs until the drain limit (784 s); on a machine slowed by about a
+  third it would reach the 900 s row limit, which counts as a failure, not a
+  kill. The 13 mutant rows of the matcher's register block each rebuild the
+  full top-level bench, from the compiler cache where it serves.
 - The atomicity checker bound into the simulation benches skips a result that
   leaves before the B response of the write it races (BREADY held low),
   because the outcome after that write is not known yet. The update
   scoreboard checks those results against the visibility window instead.
-- The signature matcher has not been laid out, and `make netlist` has not
-  run on it. Its shipped build has 560,803 cells, far past the 40,000 up to
-  which the flow lays out a block whole, and a layout build at reduced
-  capacities with unit layouts was not made. The classifier's stride bank
-  layout had the machine to itself meanwhile.
-- The matcher is larger than it needs to be. The 384 AES S-boxes of the hash
-  are lookup tables of about 570 cells each (218,112 cells, 39 % of the
-  block), where a composite-field S-box would take a fraction of that. The
-  flip-flop pilot tables of classes 0 and 2 need 16 read ports of 256 words
-  (about 66,000 multiplexers), and the record store of 32 records of 459 bits
-  is in flip-flops.
+- The matcher's layout is not complete. `make pnr TOP=sig` lays out its six
+  units alone at the layout size (2-byte beats, capacities 256, 2,048 and
+  256; the front end and register block at the shipped size). The front end
+  and the register block passed (table in the matcher's section); the
+  verify, index, events and hash units had not finished when this was
+  written, because the classifier's release layouts had the machine first.
+  The hash has 32,395 cells at the layout size, above the 30,000 that route
+  in about an hour. The stopped-state gate and the delay lines of the top
+  level are in no unit layout.
+- The matcher's shipped-size synthesis figures are from the table S-boxes.
+  `make synth TOP=sig` on the composite-field S-box had not finished when
+  this was written.
+- The matcher is larger than it needs to be. The flip-flop pilot tables of
+  classes 0 and 2 need 16 read ports of 256 words (about 66,000
+  multiplexers), and the record store of 32 records of 459 bits is in
+  flip-flops. Both are 4,096 bits or less per table, so the RAM wrappers keep
+  them in flip-flops, and a macro for them would need a change to the common
+  wrappers that the classifier's release shares. The S-boxes of the hash are
+  composite-field circuits of about 220 to 300 cells each, where the
+  synthesis maps them for speed, several times the gate count of the
+  published circuit.
 - The matcher's hold at BC before placement fails by -42.3 ps on 8,851
   endpoints with ideal clocks, the same case as the classifier's, left to
   hold repair after clock tree synthesis.
-- The matcher's proof covers the event flow of the front end and the events
-  unit only. The lookup path (hash, index, verify) and the register block are
-  checked in simulation against the model, not proved.
+- The matcher's register block is checked in simulation against the model
+  and the specification, not proved. Of the lookup path proofs, the index
+  and verify properties are complete by k-induction, but the index formula
+  (depth 12) and the hash (depth 6, one lane and class per proof, with the
+  MixColumns words and the second S-box layer cut and proved apart) are
+  bounded proofs at the formal size of 2-byte beats and capacities of 8, 16
+  and 8.
+- Four mutant rows of the matcher (s4 in the front end, s19 in verify, s23
+  and s40 in the index) escape every top-level test tried on them, the soak
+  tests and the layout-size traffic test included, and are killed only by
+  their unit benches.
 - The 1,024-deep entry tables fill half of each 2,048-word macro, so the
   matcher's 120 macros hold 9.6 Mbit for 5.2 Mbit of tables.
 - The matcher's top-level bench repeats about 40 lines of the classifier
-  bench's AXI4-Lite master and interface, and the index and verify unit
-  benches share their table-port driver. They were not merged into a common
-  verification library.
+  bench's AXI4-Lite master and interface, its gate-level bench repeats part
+  of the top-level bench's set-up, the index and verify unit benches share
+  their table-port driver, and the index and verify lookup proofs share the
+  shape of their table trackers. The matcher's macro placement script
+  repeats about 30 lines of the stride bank's. They were not merged into
+  common libraries, because the classifier's benches and scripts are part of
+  its release.
+- The register block of the matcher gives some widths as literals (the
+  capacity check, the class tables, the strobes and the response codes)
+  where the house style wants named ones (design review, row 8).

@@ -290,10 +290,10 @@ when this was written.
 |------|------:|--------|------:|------:|------:|------:|------|------:|------:|--------|
 | macl_sig_frontend (shipped size) | 1,986 | none | +104.4 | +15.8 | +76.7 | +280.0 | 3,172, 0 | 0 | 8 min | passed |
 | macl_sig_csr (shipped size) | 5,745 | none | +93.5 | +12.1 | +86.5 | +279.4 | 8,970, 0 | 0 | 18 min | passed |
-| macl_sig_verify | 3,985 | 28 fakeram7_2048x39 | | | | | | | | not finished |
-| macl_sig_index | | | | | | | | | | not finished |
+| macl_sig_verify | 3,985 | 28 fakeram7_2048x39 | | | | | | | | failed: detailed routing killed for memory at 14.5 GB, 40 % through its first pass |
+| macl_sig_index | 24,438 | 2 fakeram7_2048x39 | | | | | | | | stopped in detailed routing at 11.5 GB, 3,290 violations left in its second pass, so that the machine's memory would hold |
 | macl_sig_events | | | | | | | | | | not finished |
-| macl_sig_hash | | | | | | | | | | not started |
+| macl_sig_hash | 32,395 | none | | | | | | | | stopped after 6 minutes to leave the machine to the others |
 
 ## Known issues
 
@@ -348,12 +348,17 @@ CI and be reported as a known failure. That list is empty.
 - The matcher's layout is not complete. `make pnr TOP=sig` lays out its six
   units alone at the layout size (2-byte beats, capacities 256, 2,048 and
   256; the front end and register block at the shipped size). The front end
-  and the register block passed (table in the matcher's section); the
-  verify, index, events and hash units had not finished when this was
-  written, because the classifier's release layouts had the machine first.
-  The hash has 32,395 cells at the layout size, above the 30,000 that route
-  in about an hour. The stopped-state gate and the delay lines of the top
-  level are in no unit layout.
+  and the register block passed (table in the matcher's section). The
+  verify unit's detailed routing was killed for memory at 14.5 GB, with two
+  other layouts beside it: its die of 482 by 396 um, sized for two rows of
+  seven facing macro pairs, holds only 3,985 cells, and the router's memory
+  follows the die. It needs a tighter macro array or the machine to itself.
+  The index unit's detailed routing was stopped at 11.5 GB with 3,290
+  violations left in its second pass, when the machine's memory ran out, and
+  the hash was not laid out, because the classifier's release layouts had
+  the machine first. The hash has 32,395 cells at the layout size, above the
+  30,000 that route in about an hour. The stopped-state gate and the delay lines of the top level
+  are in no unit layout.
 - The matcher's shipped-size synthesis figures are from the table S-boxes.
   `make synth TOP=sig` on the composite-field S-box had not finished when
   this was written.

@@ -33,7 +33,9 @@ tower element 0x9A. The hash unit synthesizes to 131,299 cells against
 the class-2 CRC, the seed and the S-box kept only 91 ps of slack at WC before
 placement, so the H2 register now holds the tower-field inverse of the first
 layer, and its output map, which is linear, is done in H3 ahead of
-MixColumns.
+MixColumns. In the synthesis of the whole shipped block that stage keeps
++59.7 ps, its path starting at a window register with 1,560 endpoints, and
+the block has 426,314 cells against 560,803 with tables.
 
 2 Units
 =======
@@ -144,7 +146,7 @@ capacities, so that each unit can be placed and routed alone.
 7 Layout
 ========
 
-The shipped build has about 561,000 standard cells and 120 macros after
+The shipped build has 426,314 standard cells and 120 macros after
 synthesis, far past the 40,000 cells up to which the flow lays out a block
 whole. ``make pnr TOP=sig`` therefore lays out each unit alone, from the same
 ``syn/config.mk`` and ``syn/constraint.sdc`` as the classifier, with the

@@ -243,41 +243,40 @@ shipped build (8-byte beats, capacities 1,024, 2,048 and 1,024).
 | Cover bins of the test plan | every bin hit | 83 of 83, same run | make coverage |
 | Event flow proof, formal size | complete | order, one end event per packet, credits, latency of 16 and progress proved by k-induction (k = 1, base depth 4); cover run to depth 40 | make formal |
 | Lookup path proofs, 2-byte beats, capacities 8, 16 and 8 | complete, or bounded with the depth stated | index (latency, count gating, index below the count, pilot broadcast and readback) by k-induction (k = 6) and its formula bounded at depth 12; verify (hit exactly on a length and byte match, ID, latency, broadcast, readback) by k-induction (k = 4); hash against the specification's function bounded at depth 6 per lane and class, with its cut points proved apart; all 12 passed in the final `.ci/run` | make formal |
-| Setup at WC, 533 MHz, before placement | 0 ps or more | +409.9 ps, no violating endpoint, worst path from the class count through v x n to the index register (29 cells); measured with the table S-boxes, before the composite-field S-box | make synth TOP=sig |
-| Hold at BC before placement | 0 ps or more | -42.3 ps on 8,851 endpoints with ideal clocks (2,552 macro pins, 6,299 flops), left to hold repair after clock tree synthesis; measured with the table S-boxes | make synth TOP=sig |
-| Standard cells and macros | none | 560,803 cells (66,294 um2) with the table S-boxes, 120 fakeram7_2048x39 (406,437 um2): 112 for the entry tables, 8 for the class-1 pilot tables. The hash unit alone went from 255,440 to 131,299 cells with the composite-field S-box | make synth TOP=sig |
+| Setup at WC, 533 MHz, before placement | 0 ps or more | +59.7 ps, no violating endpoint, worst path from a window register through the class-2 CRC, the seed and the field inverse to the H2 register (25 cells) | make synth TOP=sig |
+| Hold at BC before placement | 0 ps or more | -42.3 ps on 8,855 endpoints with ideal clocks, left to hold repair after clock tree synthesis | make synth TOP=sig |
+| Standard cells and macros | none | 426,314 cells (53,955 um2), 120 fakeram7_2048x39 (406,437 um2): 112 for the entry tables, 8 for the class-1 pilot tables. With table S-boxes the block had 560,803 cells (66,294 um2) | make synth TOP=sig |
 | Setup at WC / hold at BC before placement, layout size (2-byte beats, capacities 256, 2,048 and 256) | 0 ps or more | +311.4 ps (window register through the class-2 CRC, seed and field inverse to the H2 register, 26 cells) / -42.3 ps on 5,255 endpoints, left to hold repair after clock tree synthesis | make synth TOP=sig SIZE=layout |
 | Cells and macros at the layout size | none | 100,369 cells (14,380 um2), 30 fakeram7_2048x39 (101,609 um2) | make synth TOP=sig SIZE=layout |
+| Gate-level reset from X, synthesized layout-size netlist | every control output known and low through reset | passed: ID read in the first cycle after reset answered 0x4D530100, eight registers at their reset values, pay_ready_o high in the cycle after the B response of ENABLE | make netlist (netlist-sig-reset) |
+| Gate-level traffic test, synthesized layout-size netlist | every event matches the model, latency 16 | passed: 1,334 events (400 packets, 934 matches in every class and lane) matched the C model in order, 843 events that found the port free all at 16 cycles, 1,048 stall cycles under event backpressure | make netlist (netlist-sig-traffic) |
 | Table memory | 5.3 Mbit | 5,226,496 logical bits: entry tables 5,152,768 (8 copies), class-1 pilots 65,536 (8 copies), class-0 and class-2 pilots 8,192 in flip-flops (one array each with 8 read ports). The macros hold 9,584,640 bits, 54 % used | make synth TOP=sig |
 
 The worst setup path of each stage of the matcher's shipped build at WC
-before placement, from `make synth TOP=sig` (`timing_stages.rpt`) with the
-table S-boxes, is given below. Cells counts the cells between the start and
-end pins. The hash rows have changed since: the H2 register now holds the
-field inverse of the first S-box layer, and at the layout size H1 to H2 has
-+311 ps (26 cells) and H2 to H3 +600 ps (22 cells).
+before placement, from `make synth TOP=sig` (`timing_stages.rpt`), is given
+below. Cells counts the cells between the start and end pins.
 
 | Stage boundary | Worst path | Slack (ps) | Cells |
 |----------------|------------|-----------:|------:|
-| Inputs to I0 | evt_ready_i through the credit return to the credit flag | +672 | 13 |
-| I0 to I1 | packet offset to the context length | +1,289 | 8 |
-| I1 to H1 | window register hold | +1,335 | 2 |
-| H1 to H2 | window bytes through the class-2 CRC, seed and S-box | +627 | 20 |
-| H2 to H3 | MixColumns and second S-box to the hash register | +1,057 | 14 |
-| H3 to P0 | class count to the P0 valid | +897 | 10 |
-| P0 to P1 | bucket address through the flip-flop pilot table read | +798 | 17 |
-| P1 to M0 | class-1 pilot macro read data through d0 x f2 | +491 | 27 |
-| M0 to M1 | f1 + d0 f2 + 256 d1 | +672 | 26 |
-| M1 to M2 | class count through v x n to the index register | +410 | 29 |
-| Index table port | pilot macro read data to the readback register | +1,269 | 6 |
+| Inputs to I0 | evt_ready_i through the credit return to the credit flag | +628 | 14 |
+| I0 to I1 | keep register to the context length | +1,287 | 10 |
+| I1 to H1 | key valid to the window register enable | +1,264 | 10 |
+| H1 to H2 | window bytes through the class-2 CRC, seed and field inverse | +60 | 25 |
+| H2 to H3 | output map, MixColumns and second S-box to the hash register | +568 | 23 |
+| H3 to P0 | class count to the P0 valid | +1,082 | 10 |
+| P0 to P1 | bucket address through the flip-flop pilot table read | +788 | 14 |
+| P1 to M0 | class-1 pilot macro read data through d0 x f2 | +478 | 25 |
+| M0 to M1 | f1 + d0 f2 + 256 d1 | +712 | 27 |
+| M1 to M2 | class count through v x n to the index register | +431 | 29 |
+| Index table port | pilot macro read data to the readback register | +1,248 | 6 |
 | M2 to E0 | table select to the entry address | +1,394 | 9 |
 | E0 to E1 | table valid to the entry macro chip enable | +1,308 | 2 |
-| E1 to C1 | entry macro read data to the length check | +1,340 | 6 |
+| E1 to C1 | entry macro read data to the length check | +1,359 | 5 |
 | C1 to C2 | byte mismatches to the hit and ID registers | +1,417 | 6 |
-| Verify table port | entry macro read data to the readback register | +1,422 | 3 |
-| C2 to R | evt_ready_i to the record store | +561 | 18 |
-| R to O | evt_ready_i to the match count | +727 | 11 |
-| Delay lines | front end context to the context delay line | +1,656 | 2 |
+| Verify table port | entry macro read data to the readback register | +1,389 | 5 |
+| C2 to R | evt_ready_i to the record store | +473 | 17 |
+| R to O | evt_ready_i to the event register | +801 | 11 |
+| Delay lines | front end context to the context delay line | +1,669 | 2 |
 | Register block | evt_ready_i through the event statistics to the framing error counter | +440 | 13 |
 | Reset synchronizer | first to second stage | +1,707 | 1 |
 | Outputs | enable register to pay_ready_o | +1,115 | 3 |
@@ -359,9 +358,13 @@ CI and be reported as a known failure. That list is empty.
   the machine first. The hash has 32,395 cells at the layout size, above the
   30,000 that route in about an hour. The stopped-state gate and the delay lines of the top level
   are in no unit layout.
-- The matcher's shipped-size synthesis figures are from the table S-boxes.
-  `make synth TOP=sig` on the composite-field S-box had not finished when
-  this was written.
+- The matcher's H1 to H2 stage has only +59.7 ps of setup slack at WC
+  before placement at full size, since the composite-field S-box replaced
+  the tables (+627 ps with tables). The path runs from a window register with
+  1,560 endpoints through the class-2 CRC, the seed and the field inverse.
+  Registering the window per lane or taking the CRC's first XOR level into
+  H1 would widen it; neither was done, and the full-size hash has not been
+  laid out.
 - The matcher is larger than it needs to be. The flip-flop pilot tables of
   classes 0 and 2 need 16 read ports of 256 words (about 66,000
   multiplexers), and the record store of 32 records of 459 bits is in

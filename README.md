@@ -398,6 +398,10 @@ CI and be reported as a known failure. That list is empty.
   repeats about 30 lines of the stride bank's. They were not merged into
   common libraries, because the classifier's benches and scripts are part of
   its release.
+- The matcher's gate-level traffic test covers loading, traffic in every
+  class and lane, framing errors and event backpressure, but not a reset in
+  mid-traffic, packets past 65,535 bytes or refused register accesses, and
+  it runs one seed in `make netlist`.
 - The register block of the matcher gives some widths as literals (the
   capacity check, the class tables, the strobes and the response codes)
   where the house style wants named ones (design review, row 8).

@@ -282,8 +282,9 @@ below. Cells counts the cells between the start and end pins.
 | Outputs | enable register to pay_ready_o | +1,115 | 3 |
 
 The matcher's unit layouts from `make pnr TOP=sig` are given below, in the
-form of the classifier's table. Units not listed as passed had not finished
-when this was written.
+form of the classifier's table. Three of the six units passed; the others are
+described in the known issues. The events unit's run time includes 30
+minutes in which it was stopped while CI ran.
 
 | Unit | Cells | Macros | Setup WC | Hold BC | Hold WC | Setup BC | Nets, unrouted | Router DRC | Run time | Result |
 |------|------:|--------|------:|------:|------:|------:|------|------:|------:|--------|
@@ -291,7 +292,7 @@ when this was written.
 | macl_sig_csr (shipped size) | 5,745 | none | +93.5 | +12.1 | +86.5 | +279.4 | 8,970, 0 | 0 | 18 min | passed |
 | macl_sig_verify | 3,985 | 28 fakeram7_2048x39 | | | | | | | | failed: detailed routing killed for memory at 14.5 GB, 40 % through its first pass |
 | macl_sig_index | 24,438 | 2 fakeram7_2048x39 | | | | | | | | stopped in detailed routing at 11.5 GB, 3,290 violations left in its second pass, so that the machine's memory would hold |
-| macl_sig_events | | | | | | | | | | not finished |
+| macl_sig_events | 26,773 | none | +17.4 | +16.5 | +57.3 | +107.0 | 30,583, 0 | 0 | 89 min | passed |
 | macl_sig_hash | 32,395 | none | | | | | | | | stopped after 6 minutes to leave the machine to the others |
 
 ## Known issues
@@ -346,8 +347,9 @@ CI and be reported as a known failure. That list is empty.
   scoreboard checks those results against the visibility window instead.
 - The matcher's layout is not complete. `make pnr TOP=sig` lays out its six
   units alone at the layout size (2-byte beats, capacities 256, 2,048 and
-  256; the front end and register block at the shipped size). The front end
-  and the register block passed (table in the matcher's section). The
+  256; the front end and register block at the shipped size). The front
+  end, the register block and the events unit passed (table in the
+  matcher's section). The
   verify unit's detailed routing was killed for memory at 14.5 GB, with two
   other layouts beside it: its die of 482 by 396 um, sized for two rows of
   seven facing macro pairs, holds only 3,985 cells, and the router's memory

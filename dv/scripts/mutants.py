@@ -228,17 +228,22 @@ def run_base(bench, tests, build, jobs, built, done):
     """Build one bench on an unmutated copy and run the tests that the rows name."""
     start = time.time()
     copy = os.path.join(build, "base")
-    reason = build_bench(copy, bench, jobs)
-    times = {"build": time.time() - start}
+    times = {}
     results = {}
-    for test in tests:
-        start = time.time()
-        log = os.path.join(build, "base_" + test.replace(":", "_") + ".log")
-        results[test] = simulate(copy, bench, test, log)[0] if reason is None else "NOBUILD"
-        times[test] = time.time() - start
-    with built:
-        done[bench] = times
-        built.notify_all()
+    # The rows of this bench wait for it, so it reports done even when it
+    # raises; the raise then fails the run where its result is read.
+    try:
+        reason = build_bench(copy, bench, jobs)
+        times["build"] = time.time() - start
+        for test in tests:
+            start = time.time()
+            log = os.path.join(build, "base_" + test.replace(":", "_") + ".log")
+            results[test] = simulate(copy, bench, test, log)[0] if reason is None else "NOBUILD"
+            times[test] = time.time() - start
+    finally:
+        with built:
+            done[bench] = times
+            built.notify_all()
     return results, times
 
 

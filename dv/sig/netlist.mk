@@ -8,8 +8,7 @@ FLOW_HOME          ?= /OpenROAD-flow-scripts/flow
 IVERILOG           ?= iverilog
 VVP                ?= vvp
 SIG_NETLIST        ?= $(BUILD)/syn/layout/results/asap7/macl_sig/base/1_2_yosys.v
-SIG_NETLIST_SEED   ?= 61
-SIG_LAYOUT_SEED    ?= 60
+SIG_GATE_SEEDS     ?= 60 61 62
 
 SIG_CELL_DIR        = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 SIG_CELL_MODELS     = $(wildcard $(SIG_CELL_DIR)/*RVT*.v) $(SIG_CELL_DIR)/empty.v
@@ -39,7 +38,7 @@ sig_layout_SRCS   = -f rtl/sig/sig.f $(SIG_GATE_TB) $(SIG_MODEL_SRCS)
 sig_layout_FLAGS  = $(SIG_LAYOUT_G) -Wno-MULTIDRIVEN
 sig_layout_DEPS   = $(SIG_GATE_TB) $(SIG_MODEL_DEPS) syn/config_sig.mk
 
-TESTS            += sig_layout:traffic:$(SIG_LAYOUT_SEED)
+TESTS            += $(foreach seed,$(SIG_GATE_SEEDS),sig_layout:traffic:$(seed))
 
 # ----------------------------------------------------------------------------
 # Netlist with the parameter list of the RTL top
@@ -70,7 +69,7 @@ sig_gate_FLAGS    = +incdir+rtl/include $(SIG_LAYOUT_G) -Wno-SPECIFYIGN -Wno-MUL
                     --timescale 1ns/1ps --output-split-cfuncs 5000
 sig_gate_DEPS     = $(SIG_GATE_TB) $(SIG_MODEL_DEPS)
 
-OFFLINE_TESTS    += sig_gate:traffic:$(SIG_NETLIST_SEED)
+OFFLINE_TESTS    += $(foreach seed,$(SIG_GATE_SEEDS),sig_gate:traffic:$(seed))
 
 # ----------------------------------------------------------------------------
 # Reset from X on the netlist (Icarus)
@@ -92,7 +91,9 @@ netlist-sig-reset: $(BUILD)/netlist/sig_reset_x.vvp
 	  ! grep -q '^ERROR' $(BUILD)/netlist/sig_reset_x.log
 
 netlist-sig-layout:
-	@BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_tests.sh . sig_layout:traffic:$(SIG_LAYOUT_SEED)
+	@BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_tests.sh . \
+	  $(foreach seed,$(SIG_GATE_SEEDS),sig_layout:traffic:$(seed))
 
 netlist-sig-traffic: $(SIG_GATE_TOP)
-	@BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_tests.sh . sig_gate:traffic:$(SIG_NETLIST_SEED)
+	@BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_tests.sh . \
+	  $(foreach seed,$(SIG_GATE_SEEDS),sig_gate:traffic:$(seed))

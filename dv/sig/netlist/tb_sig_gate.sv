@@ -17,8 +17,8 @@ module tb_sig_gate #(
   import macl_sig_tb_pkg::*;
 
   localparam int unsigned Capacity[NUM_CLASSES] = '{Class0Capacity, Class1Capacity, Class2Capacity};
-  localparam int unsigned MaxCapacity = 2048;
   localparam int unsigned PlantTarget = 8;
+  localparam int unsigned OversizeLength = MAX_PACKET_BYTES + 1;
 
   // --------------------------------------------------------------------------
   // Clock, edge counter, watchdog
@@ -38,7 +38,7 @@ module tb_sig_gate #(
   longint unsigned watchdog_cycles;
 
   initial begin
-    if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 400000;
+    if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 600000;
     wait (tb_if.cycle >= watchdog_cycles);
     fail($sformatf("watchdog after %0d cycles", watchdog_cycles));
   end
@@ -46,15 +46,8 @@ module tb_sig_gate #(
   // --------------------------------------------------------------------------
   // Design
   // --------------------------------------------------------------------------
-  // The payload port is BeatBytes wide here, so it is driven by the bench
-  // itself. The interface serves reset, events and AXI.
-  logic                      pay_valid;
-  logic                      pay_ready;
-  logic [BeatBytes-1:0][7:0] pay_data;
-  logic [BeatBytes-1:0]      pay_keep;
-  logic                      pay_last;
-  logic [    TAG_W-1:0]      pay_tag;
-
+  // The bench's payload lanes are BEAT_BYTES wide. The design takes the low
+  // BeatBytes of them, and the packets here fill only those.
   macl_sig_top #(
       .BeatBytes     (BeatBytes),
       .Class0Capacity(Class0Capacity),
@@ -63,12 +56,12 @@ module tb_sig_gate #(
   ) dut (
       .clk_i          (clk_i),
       .rst_ni         (tb_if.rst_ni),
-      .pay_valid_i    (pay_valid),
-      .pay_ready_o    (pay_ready),
-      .pay_data_i     (pay_data),
-      .pay_keep_i     (pay_keep),
-      .pay_last_i     (pay_last),
-      .pay_tag_i      (pay_tag),
+      .pay_valid_i    (tb_if.pay_valid_i),
+      .pay_ready_o    (tb_if.pay_ready_o),
+      .pay_data_i     (tb_if.pay_data_i[BeatBytes-1:0]),
+      .pay_keep_i     (tb_if.pay_keep_i[BeatBytes-1:0]),
+      .pay_last_i     (tb_if.pay_last_i),
+      .pay_tag_i      (tb_if.pay_tag_i),
       .evt_valid_o    (tb_if.evt_valid_o),
       .evt_ready_i    (tb_if.evt_ready_i),
       .evt_o          (tb_if.evt_o),
@@ -98,15 +91,17 @@ module tb_sig_gate #(
   // Environment
   // --------------------------------------------------------------------------
   macl_sig_rng         rng;
+  macl_sig_rng         drv_rng;
   macl_sig_rng         mon_rng;
   macl_sig_rng         axi_rng;
   macl_sig_scoreboard  sb;
+  macl_sig_pay_driver  drv;
   macl_sig_evt_monitor mon;
   macl_sig_axi_master  axi;
+  macl_sig_regs        regs;
   string               test_name;
   int unsigned         seed;
   int                  errors;
-  bit                  running;
 
   task automatic fail(string reason);
     $display("TEST FAILED: %s", reason);
@@ -119,146 +114,75 @@ module tb_sig_gate #(
   endfunction
 
   function automatic int total_errors();
-    return errors + sb.errors + mon.errors + axi.errors;
+    return errors + sb.errors + drv.errors + mon.errors + axi.errors + regs.errors;
   endfunction
 
-  // Control outputs known once the block is out of reset, and no interrupt,
-  // because IRQ_ENABLE stays 0
+  // --------------------------------------------------------------------------
+  // Control outputs
+  // --------------------------------------------------------------------------
+  // Low while the block is in reset, known once it is out, and irq_o never
+  // high, because IRQ_ENABLE stays 0. in_reset covers the two synchronizer
+  // edges after the release.
+  bit     running;
+  bit     in_reset;
+  longint leave_edge;
+  logic   control    [8];
+
   always @(negedge clk_i) begin
-    if (running) begin
-      if ($isunknown(
-              {
-                pay_ready,
-                tb_if.evt_valid_o,
-                tb_if.s_axi_awready_o,
-                tb_if.s_axi_wready_o,
-                tb_if.s_axi_bvalid_o,
-                tb_if.s_axi_arready_o,
-                tb_if.s_axi_rvalid_o,
-                tb_if.irq_o
-              }
-          ))
-        error("unknown control output");
-      if (tb_if.irq_o === 1'b1) error("irq_o high with IRQ_ENABLE clear");
+    control = '{
+        tb_if.pay_ready_o,
+        tb_if.evt_valid_o,
+        tb_if.s_axi_awready_o,
+        tb_if.s_axi_wready_o,
+        tb_if.s_axi_bvalid_o,
+        tb_if.s_axi_arready_o,
+        tb_if.s_axi_rvalid_o,
+        tb_if.irq_o
+    };
+    foreach (control[k]) begin
+      if (in_reset && control[k] !== 1'b0)
+        error($sformatf("control output %0d not low in reset", k));
+      else if (running && $isunknown(control[k])) error($sformatf("control output %0d unknown", k));
     end
+    if ((running || in_reset) && tb_if.irq_o === 1'b1) error("irq_o high with IRQ_ENABLE clear");
     if (total_errors() >= 40) fail($sformatf("%0d errors", total_errors()));
   end
 
-  // --------------------------------------------------------------------------
-  // Register access
-  // --------------------------------------------------------------------------
-  task automatic write_reg(bit [11:0] addr, bit [31:0] data);
-    bit [1:0] resp;
+  // Match events handed over, per class and end lane
+  int unsigned lane_matches[NUM_CLASSES][BeatBytes];
 
-    axi.write(addr, data, 4'hF, resp);
-    if (resp !== RESP_OKAY) error($sformatf("write %h data %h: resp %b", addr, data, resp));
-  endtask
-
-  task automatic check_reg(bit [11:0] addr, bit [31:0] expected, string what);
-    bit [31:0] data;
-    bit [ 1:0] resp;
-
-    axi.read(addr, data, resp);
-    if (resp !== RESP_OKAY || data !== expected)
-      error($sformatf("%s read %h: %h resp %b, expected %h", what, addr, data, resp, expected));
-  endtask
-
-  // --------------------------------------------------------------------------
-  // Payload driver
-  // --------------------------------------------------------------------------
-  // Beats are presented back to back. Later beats of a packet carry a random
-  // tag, which the block must ignore.
-  typedef struct {
-    logic [BeatBytes-1:0][7:0] data;
-    logic [BeatBytes-1:0]      keep;
-    bit                        last;
-    bit [TAG_W-1:0]            tag;
-  } beat_t;
-
-  beat_t       beat_q          [          $];
-  longint      beats_accepted;
-  longint      first_beat_edge;
-  longint      last_beat_edge;
-  bit          stall_count;
-  longint      stalls;
-  int unsigned planted         [NUM_CLASSES] [BeatBytes];
-
-  // Match events per class and end lane, from the expected events
-  function automatic void tally(int from);
-    for (int k = from; k < sb.exp_q.size(); k++) begin
-      if (sb.exp_q[k].evt.is_match)
-        planted[sb.exp_q[k].evt.cls][int'(sb.exp_q[k].evt.offset)%BeatBytes]++;
-    end
-  endfunction
-
-  task automatic drive();
-    logic   [BEAT_BYTES-1:0][7:0] wide_data;
-    logic   [BEAT_BYTES-1:0]      wide_keep;
-    bit                           fire;
-    longint                       at_edge;
-    int                           queued;
-
-    pay_valid = 1'b0;
-    forever begin
-      @(negedge clk_i);
-      at_edge = longint'(tb_if.cycle) + 1;
-      fire = pay_valid === 1'b1 && pay_ready === 1'b1;
-      if (stall_count && pay_valid === 1'b1 && !fire) stalls++;
-
-      @(posedge clk_i);
-      if (fire) begin
-        wide_data = '0;
-        wide_keep = '0;
-        wide_data[BeatBytes-1:0] = beat_q[0].data;
-        wide_keep[BeatBytes-1:0] = beat_q[0].keep;
-        queued = sb.exp_q.size();
-        sb.beat_accepted(wide_data, wide_keep, beat_q[0].last, beat_q[0].tag, at_edge);
-        tally(queued);
-        void'(beat_q.pop_front());
-        beats_accepted++;
-        if (first_beat_edge < 0) first_beat_edge = at_edge;
-        last_beat_edge = at_edge;
-      end
-      if (beat_q.size() > 0) begin
-        pay_valid <= 1'b1;
-        pay_data  <= beat_q[0].data;
-        pay_keep  <= beat_q[0].keep;
-        pay_last  <= beat_q[0].last;
-        pay_tag   <= beat_q[0].tag;
-      end else begin
-        pay_valid <= 1'b0;
-        pay_data  <= (BeatBytes * 8)'(rng.next64());
-        pay_keep  <= BeatBytes'(rng.next32());
-        pay_last  <= rng.chance(50);
-        pay_tag   <= TAG_W'(rng.next32());
-      end
-    end
-  endtask
+  always @(negedge clk_i) begin
+    if (tb_if.evt_valid_o === 1'b1 && tb_if.evt_ready_i === 1'b1 && tb_if.evt_o.is_match === 1'b1 &&
+        tb_if.evt_o.cls < NUM_CLASSES)
+      lane_matches[tb_if.evt_o.cls][int'(tb_if.evt_o.offset)%BeatBytes]++;
+  end
 
   // --------------------------------------------------------------------------
   // Signature set and tables
   // --------------------------------------------------------------------------
-  byte unsigned sig_data [NUM_CLASSES] [MaxCapacity] [32];
-  int           sig_len  [NUM_CLASSES] [MaxCapacity];
+  byte unsigned sig_data [NUM_CLASSES] [MAX_CAPACITY] [32];
+  int           sig_len  [NUM_CLASSES] [MAX_CAPACITY];
   int           sig_count[NUM_CLASSES];
+  int unsigned  builds;
 
-  task automatic build_set();
+  // Every class from its own nonzero seed words, so that a seed input stuck
+  // at 0 shows. size -1 fills the class.
+  task automatic build_set(int size[NUM_CLASSES]);
     macl_sig_rng        draw;
     bit          [63:0] base;
     int                 added;
 
     macl_sig_set_clear();
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      added = macl_sig_set_generate(KIND_RANDOM, c, -1, 64'(seed) * 1000 + c);
+      added = macl_sig_set_generate(KIND_RANDOM, c, size[c], 64'(seed) * 1000 + 100 * builds + c);
       if (added < 0) fail($sformatf("set generation of class %0d failed (%0d)", c, added));
-
-      // seed words nonzero, so that a seed input stuck at 0 shows
-      draw = new({32'(seed), 32'(c)});
+      draw = new({32'(seed), 16'(builds), 16'(c)});
       base = draw.next64();
       if (base[31:0] == 0) base[31:0] = 32'h1;
       if (base[63:32] == 0) base[63:32] = 32'h1;
       macl_sig_build_seed_base(c, base);
     end
+    builds++;
     if (macl_sig_build_all() != 0) fail("table build failed");
 
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -272,65 +196,87 @@ module tb_sig_gate #(
     end
   endtask
 
-  // Loading sequence of the interface specification. Entry words above the
-  // class's longest signature are not stored, so they are not staged.
-  task automatic load_tables();
-    longint        start;
-    longint        table_seed;
-    bit     [31:0] stage      [ENTRY_WORDS];
-    bit     [31:0] word;
-    int            words;
+  task automatic write_seeds_and_counts();
+    longint table_seed;
 
-    start = longint'(tb_if.cycle);
-    foreach (stage[k]) stage[k] = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       table_seed = macl_sig_table_seed(c);
-      write_reg(seed_addr(c, 0), table_seed[31:0]);
-      write_reg(seed_addr(c, 1), table_seed[63:32]);
-      for (int b = 0; b < int'(Capacity[c] / 4); b++) begin
-        write_reg(REG_STAGE_PILOT, 32'(macl_sig_table_pilot(c, b)));
-        write_reg(REG_TBL_CMD, tbl_cmd(c, 0, b, 0));
-      end
-      words = (macl_sig_max_length(c) + 3) / 4;
+      regs.write(seed_addr(c, 0), table_seed[31:0]);
+      regs.write(seed_addr(c, 1), table_seed[63:32]);
+      regs.write(count_addr(c), macl_sig_table_count(c));
+    end
+  endtask
+
+  // Loading sequence of the interface specification
+  task automatic load_tables();
+    bit     [31:0] words [ENTRY_WORDS];
+    longint        start;
+
+    start = longint'(tb_if.cycle);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int b = 0; b < int'(Capacity[c] / 4); b++)
+      regs.write_pilot(c, b, 16'(macl_sig_table_pilot(c, b)));
       for (int i = 0; i < macl_sig_table_count(c); i++) begin
-        for (int k = 0; k < ENTRY_WORDS; k++) begin
-          if (k < words || k == ENTRY_WORD_META) begin
-            word = macl_sig_table_entry_word(c, i, k);
-            if (word != stage[k]) write_reg(REG_STAGE_BYTES0 + 12'(4 * k), word);
-            stage[k] = word;
-          end
-        end
-        write_reg(REG_TBL_CMD, tbl_cmd(c, 1, i, 0));
+        foreach (words[k]) words[k] = macl_sig_table_entry_word(c, i, k);
+        regs.write_entry(c, i, words);
       end
     end
-    for (int c = 0; c < NUM_CLASSES; c++) write_reg(count_addr(c), macl_sig_table_count(c));
+    write_seeds_and_counts();
     $display("[%s] tables loaded through AXI in %0d cycles", test_name,
              longint'(tb_if.cycle) - start);
   endtask
 
-  // Readback of sampled entries and pilots against the builder's words
+  // Last pilot and entry of every class and a random sample, against what
+  // was written
   task automatic readback(int per_class);
-    int    index;
-    string what;
-
     for (int c = 0; c < NUM_CLASSES; c++) begin
       for (int n = 0; n < per_class; n++) begin
-        index = (n == 0) ? macl_sig_table_count(c) - 1 : rng.below(macl_sig_table_count(c));
-        write_reg(REG_TBL_CMD, tbl_cmd(c, 1, index, 1));
-        for (int k = 0; k < ENTRY_WORDS; k++) begin
-          what = $sformatf("class %0d entry %0d word %0d", c, index, k);
-          check_reg(REG_RB_BYTES0 + 12'(4 * k), macl_sig_table_entry_word(c, index, k), what);
-        end
-        index = (n == 0) ? Capacity[c] / 4 - 1 : rng.below(Capacity[c] / 4);
-        write_reg(REG_TBL_CMD, tbl_cmd(c, 0, index, 1));
-        what = $sformatf("class %0d pilot %0d", c, index);
-        check_reg(REG_RB_PILOT, 32'(macl_sig_table_pilot(c, index)), what);
+        regs.read_pilot(c, (n == 0) ? Capacity[c] / 4 - 1 : rng.below(Capacity[c] / 4));
+        if (sig_count[c] > 0)
+          regs.read_entry(c, (n == 0) ? sig_count[c] - 1 : rng.below(sig_count[c]));
       end
     end
   endtask
 
+  // The capacity registers give the layout size, which the register
+  // predictor does not know
+  task automatic check_capacities();
+    bit [31:0] data;
+    bit [ 1:0] resp;
+
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      axi.read(REG_CAPACITY0 + 12'(4 * c), data, resp);
+      if (resp !== RESP_OKAY || data !== Capacity[c])
+        error($sformatf("CAPACITY%0d: %h resp %b, expected %0d", c, data, resp, Capacity[c]));
+    end
+  endtask
+
+  task automatic check_counters();
+    regs.check_reg(REG_PACKETS);
+    regs.check_reg(REG_MATCHES);
+    regs.check_reg(REG_FRAMING);
+    regs.check_reg(REG_ERR_STATUS);
+  endtask
+
+  // pay_ready_o must be high once the B response of the ENABLE write is in
+  task automatic enable();
+    macl_sig_model_load();
+    if (tb_if.pay_ready_o !== 1'b0) error("pay_ready_o high while stopped");
+    drv.check_closed = 0;
+    regs.start();
+    @(negedge clk_i);
+    if (tb_if.pay_ready_o !== 1'b1)
+      error("pay_ready_o low after the B response of the ENABLE write");
+  endtask
+
+  task automatic stop();
+    regs.write(REG_CTRL, 32'h0);
+    drv.check_closed = 1;
+    regs.stop();
+  endtask
+
   // --------------------------------------------------------------------------
-  // Traffic
+  // Packets
   // --------------------------------------------------------------------------
   int unsigned next_tag;
   int unsigned plant_turn;
@@ -366,170 +312,379 @@ module tb_sig_gate #(
     embed(bytes, cls, index, e);
   endfunction
 
-  // A few packets get a keep hole in an early beat (framing error)
-  task automatic send_packet(int length, int hits);
-    byte unsigned bytes [$];
-    beat_t        b;
-    int           beats;
-    int           hole;
+  // Beats of BeatBytes lanes. With framing set, a keep bit is cleared in a
+  // beat before the last when there is one. A length that fills its last
+  // beat gets an empty last beat with empty_last set.
+  function automatic macl_sig_packet make_packet(byte unsigned bytes[$], bit empty_last,
+                                                 bit framing);
+    macl_sig_packet                       p;
+    logic           [BEAT_BYTES-1:0][7:0] data;
+    logic           [BEAT_BYTES-1:0]      keep;
+    int                                   beats;
+    int                                   hole;
+    int                                   at;
 
-    for (int i = 0; i < length; i++) bytes.push_back(8'(rng.next32()));
-    for (int h = 0; h < hits; h++) plant(bytes);
-
-    beats = (length + BeatBytes - 1) / BeatBytes;
-    if (beats == 0 || (length % BeatBytes == 0 && rng.chance(20))) beats++;
-    hole = (beats > 1 && rng.chance(3)) ? rng.below(beats - 1) : -1;
+    p = new(TAG_W'(next_tag));
+    next_tag++;
+    beats = (bytes.size() + BeatBytes - 1) / BeatBytes;
+    if (beats == 0 || (empty_last && bytes.size() % BeatBytes == 0)) beats++;
+    hole = (framing && beats > 1) ? rng.below(beats - 1) : -1;
     if (hole >= 0) framing_packets++;
     for (int n = 0; n < beats; n++) begin
-      for (int i = 0; i < BeatBytes; i++) begin
-        b.data[i] = (n * BeatBytes + i < length) ? bytes[n*BeatBytes+i] : 8'(rng.next32());
-        b.keep[i] = n * BeatBytes + i < length;
+      data = '0;
+      keep = '0;
+      for (int i = 0; i < int'(BeatBytes); i++) begin
+        at      = n * BeatBytes + i;
+        data[i] = (at < bytes.size()) ? bytes[at] : 8'(rng.next32());
+        keep[i] = at < bytes.size();
       end
-      if (n == hole) b.keep[rng.below(BeatBytes)] = 1'b0;
-      b.last = n == beats - 1;
-      b.tag  = (n == 0) ? TAG_W'(next_tag) : TAG_W'(rng.next32());
-      beat_q.push_back(b);
+      if (n == hole) keep[rng.below(BeatBytes)] = 1'b0;
+      p.add_beat(data, keep);
     end
-    next_tag++;
+    return p;
+  endfunction
+
+  // About one packet in 20 is empty, one in 30 has a framing error
+  task automatic send_random(int max_length, int density);
+    byte unsigned bytes  [$];
+    int           length;
+
+    length = rng.chance(5) ? 0 : int'(rng.range(1, max_length));
+    for (int i = 0; i < length; i++) bytes.push_back(8'(rng.next32()));
+    repeat (rng.below(length / density + 3)) plant(bytes);
+    drv.push(make_packet(bytes, rng.chance(20), rng.chance(3)));
   endtask
 
-  // Every expected event out and nothing more
+  task automatic wait_queue(int packets);
+    while (drv.q.size() > packets) @(posedge clk_i);
+  endtask
+
+  // Every queued beat and every expected event out, and nothing more
   task automatic drain();
-    int     checked;
+    longint checked;
+    longint accepted;
     longint quiet;
 
-    checked = sb.checked;
-    quiet   = 0;
+    quiet = 0;
     forever begin
+      checked  = sb.checked;
+      accepted = drv.beats_accepted;
       @(posedge clk_i);
-      if (beat_q.size() == 0 && sb.outstanding() == 0) break;
-      if (sb.checked != checked || beat_q.size() > 0) begin
-        checked = sb.checked;
-        quiet   = 0;
-      end else if (++quiet == 5000) begin
-        fail($sformatf("no event for %0d cycles, %0d events missing", quiet, sb.outstanding()));
-      end
+      if (drv.idle() && !drv.presenting && sb.outstanding() == 0) break;
+      if (sb.checked != checked || drv.beats_accepted != accepted) quiet = 0;
+      else if (++quiet == 5000)
+        fail($sformatf(
+             "no beat or event for %0d cycles, %0d events missing", quiet, sb.outstanding()));
     end
     repeat (48) @(posedge clk_i);
   endtask
 
-  // Clears ENABLE and polls STATUS.STOPPED
-  task automatic stop();
-    bit [31:0] status;
-    bit [ 1:0] resp;
+  // --------------------------------------------------------------------------
+  // Reset
+  // --------------------------------------------------------------------------
+  // Asserted between edges, released between edges. The block leaves reset
+  // at the second rising edge after the release (leave_edge). The
+  // scoreboard's counts restart with the block's.
+  int unsigned resets;
+  int unsigned packets_before;
+  int unsigned matches_before;
 
-    write_reg(REG_CTRL, 32'h0);
-    for (int i = 0; i < 100; i++) begin
-      axi.read(REG_STATUS, status, resp);
-      if (status[0]) return;
-    end
-    error("STATUS.STOPPED never rose");
+  task automatic apply_reset(int unsigned cycles);
+    #0.5 tb_if.rst_ni = 1'b0;
+    in_reset = 1;
+    resets++;
+    packets_before += sb.packets;
+    matches_before += sb.match_count;
+    drv.flush();
+    drv.check_closed = 1;
+    sb.on_reset();
+    mon.on_reset();
+    regs.on_reset();
+    repeat (cycles) @(posedge clk_i);
+    #0.5 tb_if.rst_ni = 1'b1;
+    @(posedge clk_i);
+    @(negedge clk_i);
+    leave_edge = longint'(tb_if.cycle) + 1;
+    @(posedge clk_i);
+    in_reset = 0;
   endtask
 
-  // --------------------------------------------------------------------------
-  // Test
-  // --------------------------------------------------------------------------
   // Reset gets a falling edge after time 0, which the asynchronous resets of
-  // the design need, and ends at the second rising edge after its release.
+  // the design need.
   task automatic start_up();
     tb_if.rst_ni = 1'b1;
+    tb_if.pay_valid_i = 1'b0;
     tb_if.evt_ready_i = 1'b0;
     axi.drive_idle();
     #0.5 tb_if.rst_ni = 1'b0;
+    in_reset = 1;
     fork
-      drive();
+      drv.run();
       mon.run();
     join_none
     repeat (4) @(posedge clk_i);
     #0.5 tb_if.rst_ni = 1'b1;
     repeat (2) @(posedge clk_i);
+    in_reset = 0;
     running = 1;
+    drv.check_closed = 1;
   endtask
 
-  // pay_ready_o must be high once the B response of the ENABLE write is in
-  task automatic enable();
-    macl_sig_model_load();
-    if (pay_ready !== 1'b0) error("pay_ready_o high while stopped");
-    write_reg(REG_CTRL, 32'h1);
-    @(negedge clk_i);
-    if (pay_ready !== 1'b1) error("pay_ready_o low after the B response of the ENABLE write");
+  task automatic check_reset_values();
+    regs.check_reg(REG_ID);
+    regs.check_reg(REG_CTRL);
+    regs.check_reg(REG_STATUS);
+    regs.check_reg(REG_IRQ_ENABLE);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      regs.check_reg(count_addr(c));
+      regs.check_reg(seed_addr(c, 0));
+      regs.check_reg(seed_addr(c, 1));
+    end
+    check_capacities();
+    check_counters();
   endtask
 
-  task automatic test_traffic(int packets);
-    int     length;
-    longint cycles;
-    longint span;
+  // --------------------------------------------------------------------------
+  // Phases
+  // --------------------------------------------------------------------------
+  // First half with the event port always ready, so that latency is measured
+  // on many events, then random backpressure with stall runs, and last a
+  // port so slow that intake must stop
+  task automatic phase_traffic(int packets);
+    mon.ready_percent = 100;
+    for (int i = 0; i < packets; i++) begin
+      if (i == packets / 2) begin
+        wait_queue(2);
+        mon.ready_percent = 60;
+        mon.stall_percent = 3;
+        mon.stall_max     = 24;
+        drv.start_measure();
+      end
+      if (i == packets * 3 / 4) begin
+        wait_queue(2);
+        mon.ready_percent = 10;
+      end
+      send_random(160, i < packets / 2 ? 16 : 4);
+    end
+    drain();
+    drv.measure = 0;
+    mon.ready_percent = 100;
+    mon.stall_percent = 0;
+    $display("[%s] %0d stall cycles under backpressure", test_name, drv.m_stalls);
+    if (drv.m_stalls == 0) error("event backpressure never stopped intake");
+    check_counters();
+  endtask
 
-    build_set();
-    check_reg(REG_ID, ID_VALUE, "ID");
-    for (int c = 0; c < NUM_CLASSES; c++)
-      check_reg(REG_CAPACITY0 + 12'(4 * c), Capacity[c], "capacity");
-    check_reg(REG_STATUS, 32'h1, "STATUS after reset");
+  // Table, count and seed accesses while traffic flows. Staging registers
+  // change first, so a refused write that went through would show in the
+  // events or in readback. Two accesses fail the address check first.
+  int unsigned aimed_bucket[NUM_CLASSES];
+  int unsigned aimed_entry [NUM_CLASSES];
+
+  task automatic refused_accesses();
+    bit [31:0] data;
+
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      aimed_bucket[c] = rng.below(Capacity[c] / 4);
+      aimed_entry[c]  = rng.below(sig_count[c]);
+      regs.write(REG_STAGE_PILOT, rng.next32() & 32'hFFFF);
+      for (int k = 0; k < STAGE_WORDS; k++) regs.write(REG_STAGE_BYTES0 + 12'(4 * k), rng.next32());
+      regs.write(REG_STAGE_META, {10'h0, 6'(MIN_LEN[c]), 16'(rng.next32())});
+      regs.write(REG_TBL_CMD, tbl_cmd(c, 0, aimed_bucket[c], 0));
+      regs.write(REG_TBL_CMD, tbl_cmd(c, 1, aimed_entry[c], 0));
+      regs.write(REG_TBL_CMD, tbl_cmd(c, rng.chance(50), rng.below(Capacity[c] / 4), 1));
+      regs.write(count_addr(c), rng.below(Capacity[c] + 1), 4'(rng.range(1, 15)));
+      regs.write(seed_addr(c, rng.chance(50)), rng.next32(), 4'(rng.range(1, 15)));
+      regs.read(count_addr(c), data);
+      regs.read(seed_addr(c, rng.chance(50)), data);
+    end
+    regs.read(REG_TBL_CMD, data);
+    regs.write(REG_TBL_CMD, tbl_cmd(0, 0, 0, 1), 4'h7);
+  endtask
+
+  task automatic phase_refused(int packets);
+    longint refused;
+
+    for (int i = 0; i < packets; i++) send_random(300, 64);
+    wait_queue(packets - 2);
+    refused = regs.refused;
+    drv.start_measure();
+    sb.start_excess();
+    refused_accesses();
+    if (drv.idle()) error("traffic ended before the refused accesses did");
+    drain();
+    sb.close_beat();
+    sb.excess_track = 0;
+    drv.measure = 0;
+    refused = regs.refused - refused;
+    $display("[%s] %0d accesses refused while enabled, %0d beats alongside, %0d stall cycles",
+             test_name, refused, drv.m_beats, drv.m_stalls);
+    if (refused != 7 * NUM_CLASSES + 2) error($sformatf("%0d accesses refused", refused));
+    if (sb.excess_max <= SPEC_SLACK && drv.m_stalls > 0)
+      error($sformatf("%0d intake stall cycles beside refused accesses", drv.m_stalls));
+
+    regs.check_reg(REG_ERR_STATUS);
+    if (!regs.err_status[ERR_BUSY] || !regs.err_status[ERR_DECODE])
+      error("BUSY or DECODE not expected after the refusals");
+    regs.write(REG_ERR_STATUS, 32'h7C);
+    regs.check_reg(REG_ERR_STATUS);
+
+    // tables, counts and seeds as loaded
+    stop();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      regs.check_reg(count_addr(c));
+      regs.check_reg(seed_addr(c, 0));
+      regs.check_reg(seed_addr(c, 1));
+      regs.read_pilot(c, aimed_bucket[c]);
+      regs.read_entry(c, aimed_entry[c]);
+    end
+    enable();
+  endtask
+
+  // Packets of 65,535 bytes and longer. The signature planted last ends at
+  // the last offset that matching covers in the first two packets, and just
+  // past it in the third.
+  task automatic phase_oversize();
+    byte unsigned bytes    [$];
+    int           lengths  [3];
+    int           last_end [3];
+    int           c;
+    int unsigned  oversize;
+
+    lengths = '{MAX_PACKET_BYTES, OversizeLength, OversizeLength + rng.range(1, 3 * BeatBytes)};
+    last_end = '{MAX_PACKET_BYTES - 1, MAX_PACKET_BYTES - 1, MAX_PACKET_BYTES};
+    oversize = sb.oversize;
+    mon.ready_percent = 80;
+    foreach (lengths[n]) begin
+      bytes.delete();
+      for (int i = 0; i < lengths[n]; i++) bytes.push_back(8'(rng.next32()));
+      repeat (24) plant(bytes);
+      c = rng.below(NUM_CLASSES);
+      embed(bytes, c, rng.below(sig_count[c]), last_end[n]);
+      drv.push(make_packet(bytes, rng.chance(50), 0));
+      send_random(100, 16);
+    end
+    drain();
+    mon.ready_percent = 100;
+    $display("[%s] %0d oversize packets", test_name, sb.oversize - oversize);
+    if (sb.oversize - oversize != 2)
+      error($sformatf("%0d oversize packets, expected 2", sb.oversize - oversize));
+    check_counters();
+  endtask
+
+  // Reset with traffic in flight. In the first round the port is mostly
+  // ready, the tables are kept and only seeds and counts are written again.
+  // In the second an event waits at a stalled port, and a smaller set is
+  // loaded whole. A packet is offered during reset, and an ID read in the
+  // first cycle after it.
+  task automatic phase_reset(int round, int packets);
+    int            size     [NUM_CLASSES];
+    bit     [31:0] data;
+    longint        accepted;
+
+    mon.ready_percent = (round == 0) ? 90 : 10;
+    mon.stall_percent = (round == 0) ? 0 : 5;
+    drv.inner_idle_percent = 5;
+    drv.outer_gap_max = 3;
+    for (int i = 0; i < packets; i++) send_random(300, 12);
+    repeat (rng.range(1000, 3000)) @(posedge clk_i);
+    while (!drv.idle() && !(round == 0 ? drv.in_packet : tb_if.evt_valid_o === 1'b1))
+      @(posedge clk_i);
+    if (drv.idle()) error("traffic ended before the reset");
+    $display("[%s] reset inside a packet %0b, %0d events outstanding, %0d packets waiting",
+             test_name, drv.in_packet, sb.outstanding(), drv.q.size());
+    fork
+      apply_reset(rng.range(1, 6));
+      begin
+        @(posedge clk_i);
+        send_random(80, 16);
+      end
+    join
+    accepted = drv.beats_accepted;
+    regs.read(REG_ID, data, 1);
+    if (axi.ar_edge != leave_edge + 2)
+      error($sformatf(
+            "ID read offered after reset taken at edge %0d, ready rises at %0d",
+            axi.ar_edge,
+            leave_edge + 2
+            ));
+    mon.ready_percent = 100;
+    mon.stall_percent = 0;
+    check_reset_values();
+    if (drv.beats_accepted != accepted) error("beat taken after reset while stopped");
+
+    if (round == 0) begin
+      readback(2);
+      write_seeds_and_counts();
+    end else begin
+      foreach (size[c]) size[c] = rng.range(1, Capacity[c] / 3);
+      build_set(size);
+      load_tables();
+      readback(2);
+    end
+    enable();
+    for (int i = 0; i < packets / 2; i++) send_random(200, 12);
+    drain();
+    drv.inner_idle_percent = 0;
+    drv.outer_gap_max = 0;
+    check_counters();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Test
+  // --------------------------------------------------------------------------
+  task automatic test_traffic();
+    int full[NUM_CLASSES] = '{-1, -1, -1};
+
+    build_set(full);
+    check_reset_values();
     load_tables();
     readback(4);
     enable();
 
-    // First half with the event port always ready, so that latency is
-    // measured on many events, then random backpressure with stall runs,
-    // and last a port so slow that intake must stop
-    mon.ready_percent = 100;
-    first_beat_edge   = -1;
-    for (int i = 0; i < packets; i++) begin
-      if (i == packets / 2) begin
-        while (beat_q.size() >= 64) @(posedge clk_i);
-        mon.ready_percent = 60;
-        mon.stall_percent = 3;
-        mon.stall_max     = 24;
-        stall_count       = 1;
-      end
-      if (i == packets * 3 / 4) begin
-        while (beat_q.size() >= 64) @(posedge clk_i);
-        mon.ready_percent = 10;
-      end
-      length = rng.chance(5) ? 0 : int'(rng.range(1, 160));
-      send_packet(length, rng.below(length / (i < packets / 2 ? 16 : 4) + 3));
-    end
-    drain();
-    span = last_beat_edge - first_beat_edge + 1;
-
-    check_reg(REG_PACKETS, sb.packets, "PACKETS");
-    check_reg(REG_MATCHES, sb.match_count, "MATCHES");
-    check_reg(REG_FRAMING, sb.framing, "FRAMING");
-    check_reg(REG_ERR_STATUS, {31'h0, sb.sticky_framing}, "ERR_STATUS");
+    phase_traffic(400);
+    phase_refused(24);
+    phase_oversize();
+    phase_reset(0, 120);
+    phase_reset(1, 120);
     stop();
 
     sb.report(test_name);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       for (int lane = 0; lane < int'(BeatBytes); lane++) begin
-        $display("[%s] class %0d lane %0d: %0d match events", test_name, c, lane, planted[c][lane]);
-        if (planted[c][lane] < PlantTarget)
+        $display("[%s] class %0d lane %0d: %0d match events", test_name, c, lane,
+                 lane_matches[c][lane]);
+        if (lane_matches[c][lane] < PlantTarget)
           error($sformatf(
                 "class %0d lane %0d: %0d match events, at least %0d wanted",
                 c,
                 lane,
-                planted[c][lane],
+                lane_matches[c][lane],
                 PlantTarget
                 ));
       end
     end
-    $display("[%s] %0d beats in %0d cycles, %0d stall cycles under backpressure", test_name,
-             beats_accepted, span, stalls);
-    $display("[%s] %0d packets with a framing error", test_name, framing_packets);
-    if (stalls == 0) error("event backpressure never stopped intake");
+    $display("[%s] %0d events over the test (%0d packets, %0d matches), %0d resets", test_name,
+             sb.checked, packets_before + sb.packets, matches_before + sb.match_count, resets);
+    $display("[%s] %0d beats accepted, %0d packets with a framing error", test_name,
+             drv.beats_accepted, framing_packets);
     if (sb.latency_checked < 200) error($sformatf("only %0d latencies", sb.latency_checked));
   endtask
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "traffic";
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    rng = new(64'(seed));
-    sb = new();
-    mon_rng = new(rng.next64());
-    axi_rng = new(rng.next64());
-    mon = new(tb_if, mon_rng, sb);
-    axi = new(tb_if, axi_rng);
+    rng           = new(64'(seed));
+    drv_rng       = new(rng.next64());
+    mon_rng       = new(rng.next64());
+    axi_rng       = new(rng.next64());
+    sb            = new();
+    drv           = new(tb_if, drv_rng, sb);
+    mon           = new(tb_if, mon_rng, sb);
+    axi           = new(tb_if, axi_rng);
+    regs          = new(axi, sb, drv);
     axi.max_delay = 2;
-    next_tag = rng.below(65536);
+    next_tag      = rng.below(65536);
     if (macl_sig_config(BeatBytes, Class0Capacity, Class1Capacity, Class2Capacity) != 0)
       fail("model configuration refused");
     $display("[%s] seed %0d, %0d bytes per beat, capacities %0d/%0d/%0d", test_name, seed,
@@ -537,7 +692,7 @@ module tb_sig_gate #(
 
     start_up();
     case (test_name)
-      "traffic": test_traffic(400);
+      "traffic": test_traffic();
       default:   fail($sformatf("unknown test %s", test_name));
     endcase
 

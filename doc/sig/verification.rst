@@ -313,22 +313,23 @@ the draws and the outcome of every row.
 The layout size of the matcher is the one that ``make synth TOP=sig
 SIZE=layout`` synthesizes, given by ``LAYOUT_PARAMS_macl_sig_top`` in
 ``syn/config_sig.mk``. The benches read it from there, so a change of size
-needs no change to them. ``tb_sig_gate`` runs one traffic test at this size,
-first against the RTL top and then against the netlist, and ``tb_sig_reset_x``
-starts the netlist from unknown state. Table 6 lists the three runs.
-``make netlist`` runs all of them after the classifier's own, and ``make
-netlist-sig`` runs them alone. A missing netlist fails the target with a
-message.
+needs no change to them. ``tb_sig_gate`` runs one traffic test at this size
+on three seeds, first against the RTL top and then against the netlist, with
+the same seeds on both, so that a failure of the netlist alone can be told
+from one of the RTL. ``tb_sig_reset_x`` starts the netlist from unknown
+state. Table 6 lists the runs. ``make netlist`` runs all of them after the
+classifier's own, and ``make netlist-sig`` runs them alone. A missing
+netlist fails the target with a message.
 
 .. table:: Table 6. Layout-size and gate-level runs
 
-   ==========================  =========  ==========================  ===========
-   Run                         Simulator  Design                      Target
-   ==========================  =========  ==========================  ===========
-   sig_layout:traffic:60       Verilator  RTL top at the layout size  make test
-   sig_gate:traffic:61         Verilator  Netlist                     make netlist
-   sig_reset_x                 Icarus     Netlist                     make netlist
-   ==========================  =========  ==========================  ===========
+   ==============================  =========  ==========================  ===========
+   Run                             Simulator  Design                      Target
+   ==============================  =========  ==========================  ===========
+   sig_layout:traffic:60, 61, 62   Verilator  RTL top at the layout size  make test
+   sig_gate:traffic:60, 61, 62     Verilator  Netlist                     make netlist
+   sig_reset_x                     Icarus     Netlist                     make netlist
+   ==============================  =========  ==========================  ===========
 
 In the Verilator netlist build the platform's flop models are replaced by
 plain ones (``dv/netlist``), as in the classifier's gate bench, and the RAM
@@ -338,19 +339,53 @@ platform's cell models as they are.
 6.2 Traffic test
 ----------------
 
-The test builds a random signature set that fills every class to its layout
-capacity with the C builder, loads the seeds, pilots, entries and counts
-through AXI in the loading sequence of the interface specification, and
-reads back a sample of entries and pilots, the last of each table among
-them. It then sets ENABLE, and ``pay_ready_o`` must be high in the cycle
-after the B response. The driver sends 400 packets back to back, of 0 to
-160 bytes, with random bytes and signatures planted in them. The class and
-the end lane of each planted signature are taken in turn. About one packet
-in 20 is empty, one in 30 has a keep bit cleared in a beat before its last,
-and some packets that fill their last beat get an empty last beat after it.
-The event port is always ready for the first half of the packets, ready in
-60 % of the cycles with stall runs of up to 24 cycles for the next quarter,
-and ready in 10 % of the cycles for the last quarter, which stops intake.
+The gate bench uses the payload driver, event monitor, AXI master, register
+predictor and scoreboard of the top-level bench. Its packets fill the low
+``BeatBytes`` lanes of each beat, and the C model is configured to the
+layout size. The test builds a random signature set that fills every class
+to its layout capacity, checks the reset values of the registers, loads the
+pilots, entries, seeds and counts through AXI in the loading sequence of the
+interface specification, and reads back the last pilot and entry of every
+class and a random sample. It then sets ENABLE, and ``pay_ready_o`` must be
+high in the cycle after the B response. Five phases follow, each ending with
+every expected event out and a check of PACKETS, MATCHES, FRAMING and
+ERR_STATUS.
+
+1. Traffic. 400 packets of 0 to 160 bytes are sent back to back, with random
+   bytes and signatures planted in them, the class and the end lane of each
+   taken in turn. About one packet in 20 is empty, one in 30 has a keep bit
+   cleared in a beat before its last, and some packets that fill their last
+   beat get an empty last beat after it. The event port is always ready for
+   the first half of the packets, ready in 60 % of the cycles with stall
+   runs of up to 24 cycles for the next quarter, and ready in 10 % of the
+   cycles for the last quarter, which stops intake.
+2. Refused accesses. While 24 packets of up to 300 bytes pass an event port
+   that is always ready, the staging registers are changed and every class
+   gets a pilot write, an entry write and a table read command, a count
+   write and a seed write with random strobes, and a count read and a seed
+   read. A read of TBL_CMD and a TBL_CMD write without all four strobes
+   follow. All 23 accesses must be refused with SLVERR, the reads with data
+   0, ERR_STATUS must show BUSY and DECODE, and intake must not stall while
+   the events stay within the slack of the throughput bound. The matcher is
+   then stopped, and the counts, the seeds and the pilots and entries that
+   the refused commands named must read as loaded.
+3. Long packets. Packets of 65,535, 65,536 and 65,537 to 65,541 bytes are
+   sent, each followed by a short one, with 24 signatures planted in each.
+   The last planted signature ends at offset 65,534 in the first two and at
+   65,535 in the third. Exactly the second and the third must end with
+   oversize set.
+4. Reset inside a packet. After 1,000 to 3,000 cycles of traffic on a port
+   ready in 90 % of the cycles, with idle cycles inside and between packets,
+   ``rst_ni`` is asserted for 1 to 6 cycles inside a packet. A packet is
+   offered while the block is in reset, and a read of ID in the first cycle
+   after reset ends, which must be taken at the second edge. The registers
+   must read their reset values and no beat may be taken before ENABLE. The
+   tables must read back as loaded, because reset keeps them, so only the
+   seeds and counts are written again before ENABLE and more traffic.
+5. Reset with an event waiting. As phase 4, with the event port ready in
+   10 % of the cycles and stall runs, and reset asserted while an event
+   waits at the port. A new set of 1 to a third of each class's capacity is
+   then built, loaded whole and read back before ENABLE and more traffic.
 
 The test fails on any of the following:
 
@@ -359,14 +394,18 @@ The test fails on any of the following:
 * an event that finds the port free and is presented at a latency other
   than 16 cycles, or a further event of a beat that is not presented in the
   next free cycle;
-* a register response other than OKAY, a readback, ID or CAPACITY value
-  other than expected, or PACKETS, MATCHES, FRAMING or ERR_STATUS differing
-  from the model's counts after the traffic;
-* a control output unknown out of reset, or ``irq_o`` high;
+* a register response or read value other than the register predictor's
+  from the interface specification, a readback other than the word written,
+  or a CAPACITY value other than the layout size;
+* a control output that is not low while the block is in reset or unknown
+  out of reset, ``irq_o`` high, ``pay_ready_o`` high outside a packet while
+  the matcher is stopped, or an access after reset taken at another edge
+  than the second;
 * fewer than 8 match events in some pair of class and end lane, fewer than
-  200 latencies measured, or no intake stall under backpressure;
-* the cycle watchdog (400,000 cycles) or 5,000 cycles without an event while
-  events are expected.
+  200 latencies measured, no intake stall under backpressure, a count of
+  refusals or oversize packets other than given above;
+* the cycle watchdog (600,000 cycles) or 5,000 cycles with neither a beat
+  nor an event while either is expected.
 
 6.3 Reset from unknown state
 ----------------------------
@@ -385,23 +424,39 @@ response and stay high. Every control output must be known in each of the
 6.4 Results
 -----------
 
-The netlist of the layout size has 100,466 cells, among them 14,962 flops
-and 30 RAM macros (``fakeram7_2048x39``). Table 7 gives the figures of the
-last run of each test on it and on the RTL top. Every run passed, and every
-event that found the port free was presented exactly 16 cycles after its
-beat.
+The netlist of the layout size has 100,369 standard cells, among them 14,962
+flops, and 30 RAM macros (``fakeram7_2048x39``). Table 7 gives the figures
+of the last run of each test on it and on the RTL top. Every run passed.
+Every event that found the port free was presented exactly 16 cycles after
+its beat, and the netlist gave the same figures as the RTL on each seed.
+Stall cycles are those of the backpressure part of phase 1. The run time is
+the simulator's CPU time.
 
 .. table:: Table 7. Layout-size and gate-level results
 
-   =====================  ======  =======  ==========  =========  ======  ===========  ========
-   Run                    Events  Matches  Latencies   Beats      Stall   Cycles       Run time
-                                           of 16                  cycles
-   =====================  ======  =======  ==========  =========  ======  ===========  ========
-   sig_layout:traffic:60  1,213   813      768         14,973     1,149   91,544       10 s
-   sig_gate:traffic:61    1,334   934      843         16,138     1,048   92,426       18 s
-   sig_reset_x            0       0        0           0          0       250          28 s
-   =====================  ======  =======  ==========  =========  ======  ===========  ========
+   =====================  ======  =======  =======  ==========  =======  ======  =======  ========
+   Run                    Events  Packets  Matches  Latencies   Beats    Stall   Cycles   Run time
+                                                    of 16                cycles
+   =====================  ======  =======  =======  ==========  =======  ======  =======  ========
+   sig_layout:traffic:60  2,015   610      1,405    1,420       125,541  556     222,256  23 s
+   sig_layout:traffic:61  2,117   613      1,504    1,523       126,291  1,031   219,731  22 s
+   sig_layout:traffic:62  2,069   613      1,456    1,453       125,000  1,253   230,438  23 s
+   sig_gate:traffic:60    2,015   610      1,405    1,420       125,541  556     222,256  48 s
+   sig_gate:traffic:61    2,117   613      1,504    1,523       126,291  1,031   219,731  53 s
+   sig_gate:traffic:62    2,069   613      1,456    1,453       125,000  1,253   230,438  53 s
+   sig_reset_x            0       0        0        0           0        0       250      25 s
+   =====================  ======  =======  =======  ==========  =======  ======  =======  ========
 
-Loading the tables takes about 74,000 of the cycles. The Verilator build of
-the netlist bench takes about 4 minutes, and the Icarus build about 1
-minute.
+Loading the full set takes about 74,000 cycles of each traffic run, and the
+three long packets about 98,000. Every run refused 23 accesses with no
+intake stall beside them, and reset the block twice inside a packet. The
+Verilator build of the netlist bench took 6 to 11 minutes on a machine
+shared with other builds, and the Icarus build under a minute.
+
+The test was also run on copies of the RTL with one fault planted each, and
+failed on every one: seed accesses accepted while the matcher runs (SLVERR
+expected), the oversize flag from 65,537 bytes instead of 65,536 (end event
+differs), a match allowed at offset 65,535 (extra match event), and the
+front end's packet flag left out of reset (``pay_ready_o`` high while
+stopped after the reset in phase 4, with seeds 61 and 62, where the
+power-on reset from random state did not show it).

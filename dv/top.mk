@@ -9,7 +9,7 @@ top_SRCS   = -f rtl/macl.f dv/model/macl_model_pkg.sv dv/tb/macl_tb_if.sv \
              dv/tb/macl_tb_pkg.sv dv/tb/macl_tb_backdoor.sv dv/tb/tb_top.sv \
              dv/model/macl_model.c $(BIND_SRCS)
 top_FLAGS := -Wno-MULTIDRIVEN --output-split-cfuncs 5000 dv/coverage/coverage_top.vlt
-top_DEPS  := dv/model/macl_model.h
+top_DEPS  := dv/model/macl_model.h $(wildcard dv/tb/*.svh dv/tb/tests/*.svh)
 
 # Directed
 TESTS += top:selfcheck:1

@@ -18,6 +18,7 @@ upd_SRCS   = -f rtl/macl.f $(UPD_TB) $(abspath $(UPD_C)) \
              -CFLAGS -I$(abspath sw) -CFLAGS -I$(abspath dv/model) $(BIND_SRCS)
 upd_FLAGS := dv/coverage/coverage_top.vlt --output-split-cfuncs 5000
 upd_DEPS  := $(UPD_TB) $(UPD_C) dv/model/macl_model.h sw/macl_regs.h \
+             $(wildcard dv/tb/*.svh) \
              dv/tb/update/macl_upd_regs_tests.svh \
              dv/tb/update/macl_upd_window_tests.svh
 

@@ -52,7 +52,7 @@ gate_SRCS  = +define+MACL_NETLIST rtl/pkg/macl_pkg.sv rtl/update/macl_update_pkg
              -CFLAGS -I$(abspath sw) -CFLAGS -I$(abspath dv/model)
 gate_FLAGS = +incdir+rtl/include $(LAYOUT_G) -Wno-SPECIFYIGN -Wno-MULTIDRIVEN \
              --timescale 1ns/1ps --output-split-cfuncs 5000
-gate_DEPS  = $(UPD_NETLIST_TB) $(UPD_C) dv/model/macl_model.h sw/macl_regs.h
+gate_DEPS  = $(UPD_NETLIST_TB) $(wildcard dv/tb/*.svh) $(UPD_C) dv/model/macl_model.h sw/macl_regs.h
 
 # ----------------------------------------------------------------------------
 # Reset from X (Icarus)

@@ -826,3 +826,118 @@
     for (int i = 0; i < 6; i++) send(random_packet(0, 40, 0, 0));
     drain();
   endtask
+
+  // --------------------------------------------------------------------------
+  // Guarded accesses at the rise of STOPPED (Section 8.1)
+  // --------------------------------------------------------------------------
+  // The last event of a stop waits at the port and is handed over at a fixed
+  // edge. One read, started k edges from there, goes to COUNT0 or STATUS.
+  // Each trial repeats the same timing, so for every k the count read must be
+  // accepted exactly where STATUS reads STOPPED, and never while the event
+  // still waits.
+  task automatic rule_stop_trial(bit [11:0] addr, int unsigned read_wait, output int k,
+                                 output bit [1:0] resp, output bit [31:0] data);
+    macl_sig_packet p;
+
+    mon.hold_low = 1;
+    enable_matcher();
+    p = make_packet('{8'h01, 8'h02, 8'h03});
+    send(p);
+    rule_wait_event("last event of the stop");
+    regs.write(REG_CTRL, 32'h0);
+    drv.check_closed = 1;
+    wait_cycles(4);
+    fork
+      begin
+        repeat (3) @(negedge clk_i);
+        mon.force_ready = 1;
+      end
+      begin
+        repeat (read_wait) @(posedge clk_i);
+        axi.read(addr, data, resp, 1);
+      end
+    join
+    while (sb.outstanding() > 0) @(posedge clk_i);
+    k = int'(longint'(axi.ar_edge) - sb.last_handover);
+    mon.hold_low = 0;
+    regs.stop();
+  endtask
+
+  task automatic test_stopped_window();
+    int        k;
+    int        k_status;
+    bit [ 1:0] resp;
+    bit [ 1:0] status_resp;
+    bit [31:0] data;
+    bit [31:0] status;
+    bit        accepted;
+    bit        was_accepted;
+    int        refusals;
+
+    rule_sets(8, 0, 0);
+    rule_load();
+    send(random_packet(8, 40, 1, 0));
+    drain();
+    stop_matcher();
+    regs.write(REG_ERR_STATUS, 32'h7F);
+    for (int unsigned w = 0; w <= 10; w++) begin
+      rule_stop_trial(count_addr(0), w, k, resp, data);
+      rule_stop_trial(REG_STATUS, w, k_status, status_resp, status);
+      accepted = resp == RESP_OKAY;
+      $display("[%s] read %0d edges after the last handover: COUNT0 %0s, STATUS.STOPPED %0b",
+               test_name, k, accepted ? "accepted" : "refused", status[0]);
+      if (k != k_status || status_resp !== RESP_OKAY) begin
+        port_errors++;
+        $display("[%0t] STOP ERROR: trials of one timing read at %0d and %0d", $time, k, k_status);
+      end
+      if (accepted ? data !== 32'd8 : (resp !== RESP_SLVERR || data !== 32'h0)) begin
+        port_errors++;
+        $display("[%0t] STOP ERROR: COUNT0 read %0d edges after: resp %0d data %h", $time, k, resp,
+                 data);
+      end
+      if (accepted !== status[0] || (k < 0 && accepted) || (was_accepted && !accepted)) begin
+        port_errors++;
+        $display(
+            "[%0t] STOP ERROR: COUNT0 %s %0d edges after the last handover, STATUS.STOPPED %0b",
+            $time, accepted ? "accepted" : "refused", k, status[0]);
+      end
+      if (!accepted) begin
+        refusals++;
+        regs.refused++;
+        regs.err_status[ERR_BUSY] = 1'b1;
+      end
+      was_accepted = accepted;
+    end
+    check(refusals > 0 && was_accepted, "the reads did not bracket the rise of STOPPED");
+    regs.check_reg(REG_ERR_STATUS);
+    enable_matcher();
+    send(random_packet(8, 40, 1, 0));
+    drain();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Packet past twice the length limit (Sections 4.2 and 10.1)
+  // --------------------------------------------------------------------------
+  // Signatures end at the places where a 16-bit or 17-bit byte count wraps.
+  // Only those up to offset 65,534 may match, and the end event must still
+  // carry length 65,535 and oversize.
+  task automatic test_long_packet();
+    byte unsigned bytes  [                                                                 $];
+    int           ends   [] = '{65526, 65534, 65543, 65551, 131071, 131079, 131087, 131100};
+    int           length;
+
+    rule_sets(16, 0, 0);
+    rule_load();
+    mon.ready_percent = 100;
+    length = 131072 + 104;
+    fill_random(bytes, length, 0);
+    foreach (ends[i]) embed(bytes, 0, rng.below(sig_count[0]), ends[i]);
+    for (int e = 7; e < 64; e += 8) embed(bytes, 0, rng.below(sig_count[0]), e);
+    send(make_packet(bytes));
+    fill_random(bytes, 40, 0);
+    embed(bytes, 0, rng.below(sig_count[0]), 20);
+    send(make_packet(bytes));
+    drain(400000);
+    check(sb.oversize == 1 && sb.packets == 2, "end events of the long packet");
+    check(sb.match_count >= 11, $sformatf("only %0d matches", sb.match_count));
+  endtask

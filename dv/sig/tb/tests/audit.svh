@@ -922,10 +922,11 @@
   // Only those up to offset 65,534 may match, and the end event must still
   // carry length 65,535 and oversize.
   task automatic test_long_packet();
-    byte unsigned bytes  [                                                                 $];
-    int           ends   [] = '{65526, 65534, 65543, 65551, 131071, 131079, 131087, 131100};
+    byte unsigned bytes  [$];
+    int           ends   [8];
     int           length;
 
+    ends = '{65526, 65534, 65543, 65551, 131071, 131079, 131087, 131100};
     rule_sets(16, 0, 0);
     rule_load();
     mon.ready_percent = 100;

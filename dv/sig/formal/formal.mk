@@ -6,7 +6,7 @@
 # The formal target of dv/formal/formal.mk runs every file of FORMAL_SBY. This
 # fragment is included after it, so the lists below extend its own.
 FORMAL_SBY  += $(sort $(shell find dv/sig/formal -name '*.sby' ! -name config.sby))
-FORMAL_DIRS += dv/sig/formal dv/sig/formal/lookup
+FORMAL_DIRS += dv/sig/formal dv/sig/formal/lookup dv/sig/formal/csr
 
 # Checker for the signature matcher top-level bench, bound into macl_sig_top
 SIG_BIND_SRCS := dv/sig/formal/macl_sig_flow_sva.sv dv/sig/formal/macl_sig_flow_bind.sv

@@ -1,0 +1,20 @@
+# ============================================================================
+# outputs.sby
+# Signature register block enable, counts and seeds
+# ============================================================================
+
+[options]
+mode bmc
+depth 10
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D MACL_NO_ASSERT -I rtl/include rtl/sig/pkg/macl_sig_pkg.sv -f rtl/sig/csr/csr.f macl_sig_csr_fv.sv --top macl_sig_csr_fv -G CheckAxi=0 -G CheckReads=0 -G CheckTable=0 -G CheckErrors=0 -G CheckCounters=0
+prep -top macl_sig_csr_fv
+flatten
+
+[files]
+rtl rtl
+dv/sig/formal/csr/macl_sig_csr_fv.sv

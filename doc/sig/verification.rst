@@ -438,12 +438,12 @@ the simulator's CPU time.
    Run                    Events  Packets  Matches  Latencies   Beats    Stall   Cycles   Run time
                                                     of 16                cycles
    =====================  ======  =======  =======  ==========  =======  ======  =======  ========
-   sig_layout:traffic:60  2,015   610      1,405    1,420       125,541  556     222,256  23 s
-   sig_layout:traffic:61  2,117   613      1,504    1,523       126,291  1,031   219,731  22 s
-   sig_layout:traffic:62  2,069   613      1,456    1,453       125,000  1,253   230,438  23 s
-   sig_gate:traffic:60    2,015   610      1,405    1,420       125,541  556     222,256  48 s
-   sig_gate:traffic:61    2,117   613      1,504    1,523       126,291  1,031   219,731  53 s
-   sig_gate:traffic:62    2,069   613      1,456    1,453       125,000  1,253   230,438  53 s
+   sig_layout:traffic:60  2,003   607      1,396    1,428       125,448  553     222,269  25 s
+   sig_layout:traffic:61  2,100   609      1,491    1,490       126,110  1,036   219,727  23 s
+   sig_layout:traffic:62  2,046   609      1,437    1,457       124,772  1,241   230,435  22 s
+   sig_gate:traffic:60    2,003   607      1,396    1,428       125,448  553     222,269  61 s
+   sig_gate:traffic:61    2,100   609      1,491    1,490       126,110  1,036   219,727  57 s
+   sig_gate:traffic:62    2,046   609      1,437    1,457       124,772  1,241   230,435  50 s
    sig_reset_x            0       0        0        0           0        0       250      25 s
    =====================  ======  =======  =======  ==========  =======  ======  =======  ========
 

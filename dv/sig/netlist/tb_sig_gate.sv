@@ -196,24 +196,21 @@ module tb_sig_gate #(
     end
   endtask
 
-  task automatic write_seeds_and_counts();
-    longint table_seed;
+  // Loading sequence of the interface specification. Reset keeps the
+  // tables, so after a reset only the seeds and counts need writing.
+  task automatic load_tables(bit whole);
+    bit     [31:0] words      [ENTRY_WORDS];
+    longint        table_seed;
+    longint        start;
+    string         what;
 
+    start = longint'(tb_if.cycle);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       table_seed = macl_sig_table_seed(c);
       regs.write(seed_addr(c, 0), table_seed[31:0]);
       regs.write(seed_addr(c, 1), table_seed[63:32]);
-      regs.write(count_addr(c), macl_sig_table_count(c));
     end
-  endtask
-
-  // Loading sequence of the interface specification
-  task automatic load_tables();
-    bit     [31:0] words [ENTRY_WORDS];
-    longint        start;
-
-    start = longint'(tb_if.cycle);
-    for (int c = 0; c < NUM_CLASSES; c++) begin
+    for (int c = 0; c < NUM_CLASSES && whole; c++) begin
       for (int b = 0; b < int'(Capacity[c] / 4); b++)
       regs.write_pilot(c, b, 16'(macl_sig_table_pilot(c, b)));
       for (int i = 0; i < macl_sig_table_count(c); i++) begin
@@ -221,8 +218,10 @@ module tb_sig_gate #(
         regs.write_entry(c, i, words);
       end
     end
-    write_seeds_and_counts();
-    $display("[%s] tables loaded through AXI in %0d cycles", test_name,
+    for (int c = 0; c < NUM_CLASSES; c++) regs.write(count_addr(c), macl_sig_table_count(c));
+    what = "seeds and counts";
+    if (whole) what = "tables";
+    $display("[%s] %s loaded through AXI in %0d cycles", test_name, what,
              longint'(tb_if.cycle) - start);
   endtask
 
@@ -615,11 +614,11 @@ module tb_sig_gate #(
 
     if (round == 0) begin
       readback(2);
-      write_seeds_and_counts();
+      load_tables(0);
     end else begin
       foreach (size[c]) size[c] = rng.range(1, Capacity[c] / 3);
       build_set(size);
-      load_tables();
+      load_tables(1);
       readback(2);
     end
     enable();
@@ -638,7 +637,7 @@ module tb_sig_gate #(
 
     build_set(full);
     check_reset_values();
-    load_tables();
+    load_tables(1);
     readback(4);
     enable();
 

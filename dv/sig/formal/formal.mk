@@ -14,6 +14,8 @@ SIG_BIND_SRCS := dv/sig/formal/macl_sig_flow_sva.sv dv/sig/formal/macl_sig_flow_
 # Lookup path checkers, bound into every hash, index and verify unit of a bench
 # that lists them after the package
 SIG_LOOKUP_BIND_SRCS := dv/sig/formal/lookup/macl_sig_lookup_ref_pkg.sv \
+                        dv/sig/formal/lookup/macl_sig_ref_pipe.sv \
+                        dv/sig/formal/lookup/macl_sig_table_model.sv \
                         dv/sig/formal/lookup/macl_sig_hash_sva.sv \
                         dv/sig/formal/lookup/macl_sig_index_sva.sv \
                         dv/sig/formal/lookup/macl_sig_verify_sva.sv \

@@ -68,22 +68,34 @@ module macl_sig_hash_sva
   // ==========================================================================
   // Reference pipeline
   // ==========================================================================
-  lane_class_t [HASH_STAGES-1:0]                              valid_q;
-  logic        [HASH_STAGES-1:0][WindowBytes-1:0][       7:0] window_q;
-  logic        [HASH_STAGES-1:0][NUM_CLASSES-1:0][SEED_W-1:0] seed_q;
+  typedef struct packed {
+    logic [WindowBytes-1:0][7:0]        window;
+    logic [NUM_CLASSES-1:0][SEED_W-1:0] seed;
+  } stage_t;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-    end else begin
-      valid_q <= {valid_q[HASH_STAGES-2:0], key_valid_i};
-    end
-  end
+  lane_class_t [HASH_STAGES-1:0] valid_q;
+  stage_t      [HASH_STAGES-1:0] stage_q;
 
-  always_ff @(posedge clk_i) begin
-    window_q <= {window_q[HASH_STAGES-2:0], window_i};
-    seed_q   <= {seed_q[HASH_STAGES-2:0], seed_i};
-  end
+  macl_sig_ref_pipe #(
+      .Stages(HASH_STAGES),
+      .data_t(lane_class_t),
+      .Reset (1'b1)
+  ) u_valid (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(key_valid_i),
+      .data_o(valid_q)
+  );
+
+  macl_sig_ref_pipe #(
+      .Stages(HASH_STAGES),
+      .data_t(stage_t)
+  ) u_stage (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({window_i, seed_i}),
+      .data_o(stage_q)
+  );
 
   // ==========================================================================
   // Properties
@@ -100,11 +112,11 @@ module macl_sig_hash_sva
       always_comb begin
         key = '0;
         for (int unsigned i = 0; i < KeyBytes; i++) begin
-          key[i] = window_q[HASH_STAGES-1][HIST_BYTES+j+1-KeyBytes+i];
+          key[i] = stage_q[HASH_STAGES-1].window[HIST_BYTES+j+1-KeyBytes+i];
         end
       end
 
-      assign expected = ref_hash(key, KeyBytes, seed_q[HASH_STAGES-1][c]);
+      assign expected = ref_hash(key, KeyBytes, stage_q[HASH_STAGES-1].seed[c]);
 
       `MACL_ASSERT(HashOfWindow_A, key_valid_o[j][c] |-> hash_o[j][c] == expected)
     end

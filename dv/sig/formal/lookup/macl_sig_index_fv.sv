@@ -42,19 +42,11 @@ module macl_sig_index_fv
   typedef logic [BeatBytes-1:0][NUM_CLASSES-1:0] lane_class_t;
 
   typedef struct packed {
-    lane_class_t                                        valid;
-    macl_sig_hash_t [BeatBytes-1:0][NUM_CLASSES-1:0]    hash;
-    logic [NUM_CLASSES-1:0][SIZE_W-1:0]                 count;
-    logic [BeatBytes-1:0][NUM_CLASSES-1:0][PILOT_W-1:0] pilot;
+    macl_sig_hash_t [BeatBytes-1:0][NUM_CLASSES-1:0] hash;
+    logic [NUM_CLASSES-1:0][SIZE_W-1:0]              count;
   } lookup_t;
 
-  typedef struct packed {
-    logic               write;
-    logic [CLASS_W-1:0] cls;
-    logic [INDEX_W-1:0] index;
-    logic [PILOT_W-1:0] pilot;
-    logic               known;
-  } request_t;
+  typedef logic [BeatBytes-1:0][NUM_CLASSES-1:0][PILOT_W-1:0] lane_pilot_t;
 
   // ==========================================================================
   // Unit under proof
@@ -110,12 +102,21 @@ module macl_sig_index_fv
   logic                                        quiet;
   logic                                        pilot_req;
 
+  macl_sig_ref_pipe #(
+      .Stages(INDEX_STAGES),
+      .data_t(lane_class_t),
+      .Reset (1'b1)
+  ) u_keys (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(key_valid_i),
+      .data_o(keys_q)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      keys_q  <= '0;
       count_q <= '0;
     end else begin
-      keys_q  <= {keys_q[INDEX_STAGES-2:0], key_valid_i};
       count_q <= count_i;
     end
   end
@@ -154,119 +155,97 @@ module macl_sig_index_fv
   // ==========================================================================
   // Pilot model
   // ==========================================================================
-  // One tracked bucket per class. A write lands one cycle after its request,
-  // as in the unit, so the model can be compared with the tables at any time.
-  // The tables are not reset, so neither is the model.
-  request_t                                request;
-  logic     [            2:0]              request_valid_q;
-  request_t [            2:0]              request_q;
-  logic     [NUM_CLASSES-1:0]              written_q = '0;
-  logic     [NUM_CLASSES-1:0][PILOT_W-1:0] pilot_q;
+  // One followed bucket per class, written when the unit writes it
+  logic [    PILOT_W-1:0]      model_pilot   [NUM_CLASSES][1];
+  logic [NUM_CLASSES-1:0][0:0] model_written;
+  logic                        model_done;
+  logic                        read_known;
+  logic [    PILOT_W-1:0]      read_pilot;
 
-  assign request = '{
-          write: table_req_i.write,
-          cls: table_req_i.cls,
-          index: table_req_i.index,
-          pilot: table_req_i.pilot,
-          known: 1'b0
-      };
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      request_valid_q <= '0;
-    end else begin
-      request_valid_q <= {request_valid_q[1:0], pilot_req};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    request_q[0] <= request;
-    for (int unsigned s = 1; s < 3; s++) begin
-      request_q[s] <= request_q[s-1];
-    end
-
-    // readback as the table holds it when the read passes
-    request_q[1].pilot <= pilot_q[request_q[0].cls];
-    request_q[1].known <= written_q[request_q[0].cls] && request_q[0].index == track_q[request_q[0].cls];
-  end
-
-  // A write is lost when reset hits it before it lands
-  always_ff @(posedge clk_i) begin
-    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      if (request_valid_q[0] && request_q[0].write && request_q[0].cls == CLASS_W'(c)
-          && request_q[0].index == track_q[c]) begin
-        written_q[c] <= 1'b1;
-        pilot_q[c]   <= request_q[0].pilot;
-      end
-    end
-  end
+  macl_sig_table_model #(
+      .WordW(PILOT_W),
+      .Depth(1)
+  ) u_model (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (pilot_req),
+      .write_i     (table_req_i.write),
+      .cls_i       (table_req_i.cls),
+      .index_i     (table_req_i.index),
+      .word_i      (table_req_i.pilot),
+      .track_i     (track_i),
+      .word_o      (model_pilot),
+      .written_o   (model_written),
+      .done_o      (model_done),
+      .read_known_o(read_known),
+      .read_cls_o  (),
+      .read_word_o (read_pilot)
+  );
 
   // ==========================================================================
   // Reference pipeline
   // ==========================================================================
-  lookup_t     [INDEX_STAGES-1:0]                               lookup_q;
-  lane_class_t                                                  gated;
-  logic        [   BeatBytes-1:0][NUM_CLASSES-1:0][PILOT_W-1:0] read_pilot;
-
-  // Pilot read data of every lane, stage P1
-  for (genvar j = 0; j < BeatBytes; j++) begin : g_read_lane
-    for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
-      assign read_pilot[j][c] = u_dut.g_class[c].pilot_p1[j];
-    end
-  end
+  lane_class_t [INDEX_STAGES-1:0] valid_q;
+  lookup_t     [INDEX_STAGES-1:0] lookup_q;
+  lane_pilot_t [INDEX_STAGES-1:2] pilot_q;
+  lane_class_t                    gated;
+  lane_pilot_t                    lane_pilot;
 
   for (genvar j = 0; j < BeatBytes; j++) begin : g_gate_lane
     for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_class
-      assign gated[j][c] = key_valid_i[j][c] && (count_i[c] != '0);
+      assign gated[j][c]      = key_valid_i[j][c] && (count_i[c] != '0);
+      // pilot read data of every lane, stage P1
+      assign lane_pilot[j][c] = u_dut.g_class[c].pilot_p1[j];
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned s = 0; s < INDEX_STAGES; s++) begin
-        lookup_q[s].valid <= '0;
-      end
-    end else begin
-      lookup_q[0].valid <= gated;
-      for (int unsigned s = 1; s < INDEX_STAGES; s++) begin
-        lookup_q[s].valid <= lookup_q[s-1].valid;
-      end
-    end
-  end
+  macl_sig_ref_pipe #(
+      .Stages(INDEX_STAGES),
+      .data_t(lane_class_t),
+      .Reset (1'b1)
+  ) u_valid (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(gated),
+      .data_o(valid_q)
+  );
 
-  always_ff @(posedge clk_i) begin
-    lookup_q[0].hash  <= hash_i;
-    lookup_q[0].count <= count_i;
-    lookup_q[0].pilot <= '0;
-    for (int unsigned s = 1; s < INDEX_STAGES; s++) begin
-      lookup_q[s].hash  <= lookup_q[s-1].hash;
-      lookup_q[s].count <= lookup_q[s-1].count;
-      lookup_q[s].pilot <= lookup_q[s-1].pilot;
-    end
+  macl_sig_ref_pipe #(
+      .Stages(INDEX_STAGES),
+      .data_t(lookup_t)
+  ) u_lookup (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({hash_i, count_i}),
+      .data_o(lookup_q)
+  );
 
-    // pilot words as each lane reads them
-    for (int unsigned j = 0; j < BeatBytes; j++) begin
-      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        lookup_q[2].pilot[j][c] <= read_pilot[j][c];
-      end
-    end
-  end
+  // pilot words as each lane reads them
+  macl_sig_ref_pipe #(
+      .Stages(INDEX_STAGES - 2),
+      .data_t(lane_pilot_t)
+  ) u_pilot (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(lane_pilot),
+      .data_o(pilot_q)
+  );
 
   // ==========================================================================
   // Properties
   // ==========================================================================
-  lookup_t out;
+  lookup_t     out;
+  lane_pilot_t out_pilot;
 
-  assign out = lookup_q[INDEX_STAGES-1];
+  assign out       = lookup_q[INDEX_STAGES-1];
+  assign out_pilot = pilot_q[INDEX_STAGES-1];
 
   // valid lookups and table completions
   always_comb begin
     if (rst_ni && !Formula) begin
-      assert (lookup_valid == out.valid);
-      assert (table_done == request_valid_q[2]);
-      if (request_valid_q[2] && !request_q[2].write && request_q[2].known) begin
-        assert (pilot_rdata == request_q[2].pilot);
-      end
+      assert (lookup_valid == valid_q[INDEX_STAGES-1]);
+      assert (table_done == model_done);
+      if (read_known) assert (pilot_rdata == read_pilot);
     end
   end
 
@@ -277,11 +256,13 @@ module macl_sig_index_fv
     for (genvar j = 0; j < BeatBytes; j++) begin : g_lane
       localparam bit Checked = (OnlyLane < 0 || OnlyLane == j) && (OnlyClass < 0 || OnlyClass == c);
 
+      logic [31:0] bucket;
       logic        tracked;
       logic [31:0] expected;
 
-      assign tracked  = written_q[c] && ref_bucket(out.hash[j][c].ha, Buckets) == 32'(track_q[c]);
-      assign expected = ref_index(out.hash[j][c], out.pilot[j][c], out.count[c]);
+      assign bucket   = ref_bucket(out.hash[j][c].ha, Buckets);
+      assign tracked  = model_written[c][0] && bucket == 32'(track_q[c]);
+      assign expected = ref_index(out.hash[j][c], out_pilot[j][c], out.count[c]);
 
       always_comb begin
         if (rst_ni && lookup_valid[j][c]) begin
@@ -293,7 +274,7 @@ module macl_sig_index_fv
             // the index never leaves the loaded entries
             assert (SIZE_W'(index[j][c]) < out.count[c]);
             // the lane read the pilot last written to its bucket
-            if (tracked) assert (out.pilot[j][c] == pilot_q[c]);
+            if (tracked) assert (out_pilot[j][c] == model_pilot[c][0]);
           end
         end
       end
@@ -316,17 +297,18 @@ module macl_sig_index_fv
           assign f2[s] = lookup_q[s].hash[j][c].hb[15:0] | 16'h1;
         end
 
-        assign d0 = {8'h0, lookup_q[2].pilot[j][c][7:0]};
+        assign d0 = {8'h0, pilot_q[2][j][c][7:0]};
+
         assign equal = (u_dut.g_class[c].f1_p0_q[j] == f1[0])
             && (u_dut.g_class[c].f2_p0_q[j] == f2[0])
             && (u_dut.g_class[c].f1_p1_q[j] == f1[1])
             && (u_dut.g_class[c].f2_p1_q[j] == f2[1])
             && (u_dut.g_class[c].f1_m0_q[j] == f1[2])
-            && (u_dut.g_class[c].d1_m0_q[j] == lookup_q[2].pilot[j][c][15:8])
+            && (u_dut.g_class[c].d1_m0_q[j] == pilot_q[2][j][c][15:8])
             && (u_dut.g_class[c].product_m0_q[j] == d0 * f2[2])
             && (u_dut.g_class[c].v_m1_q[j]
                 == ref_index_v(
-            lookup_q[3].hash[j][c], lookup_q[3].pilot[j][c]
+            lookup_q[3].hash[j][c], pilot_q[3][j][c]
         ));
 
         always_comb begin
@@ -351,7 +333,7 @@ module macl_sig_index_fv
         end
 
         always_comb begin
-          if (!first_q && written_q[c]) assert (stored == pilot_q[c]);
+          if (!first_q && model_written[c][0]) assert (stored == model_pilot[c][0]);
         end
       end
     end

@@ -143,4 +143,14 @@ package macl_sig_lookup_ref_pkg;
     return equal && (entry.length <= avail);
   endfunction
 
+  // Readback clears the bytes at and above the class's longest signature
+  function automatic macl_sig_entry_t ref_readback(macl_sig_entry_t entry, int unsigned cls);
+    macl_sig_entry_t result;
+    result = entry;
+    for (int unsigned i = 0; i < SIG_MAX_BYTES; i++) begin
+      if (i >= class_max_len(cls)) result.bytes[i] = 8'h00;
+    end
+    return result;
+  endfunction
+
 endpackage

@@ -36,19 +36,10 @@ module macl_sig_verify_fv
   typedef logic [BeatBytes-1:0][NUM_CLASSES-1:0] lane_class_t;
 
   typedef struct packed {
-    lane_class_t                                        valid;
     logic [BeatBytes-1:0][NUM_CLASSES-1:0][INDEX_W-1:0] index;
     logic [WindowBytes-1:0][7:0]                        window;
     logic [BeatBytes-1:0][SIG_LEN_W-1:0]                avail;
   } lookup_t;
-
-  typedef struct packed {
-    logic               write;
-    logic [CLASS_W-1:0] cls;
-    logic [INDEX_W-1:0] index;
-    macl_sig_entry_t    entry;
-    logic               known;
-  } request_t;
 
   // ==========================================================================
   // Unit under proof
@@ -88,25 +79,20 @@ module macl_sig_verify_fv
     first_q <= 1'b0;
   end
 
-  // Lookups of the last VERIFY_STAGES - 1 cycles
-  lane_class_t [VERIFY_STAGES-2:0]              lookups_q;
+  // Lookups of the last VERIFY_STAGES cycles, and what the reference keeps
+  // of them
+  lane_class_t [VERIFY_STAGES-1:0]              valid_q;
+  lookup_t     [VERIFY_STAGES-1:0]              lookup_q;
   logic        [  NUM_CLASSES-1:0][INDEX_W-1:0] track_q;
   logic                                         quiet;
   logic                                         entry_req;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookups_q <= '0;
-    end else begin
-      lookups_q <= {lookups_q[VERIFY_STAGES-3:0], lookup_valid_i};
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     track_q <= track_i;
   end
 
-  assign quiet     = (lookup_valid_i == '0) && (lookups_q == '0);
+  // no lookup at the input or in the first VERIFY_STAGES - 1 stages
+  assign quiet     = (lookup_valid_i == '0) && (valid_q[VERIFY_STAGES-2:0] == '0);
   assign entry_req = table_req_i.valid && (table_req_i.table_sel == SIG_TABLE_ENTRY);
 
   // The register block sends table commands only while the matcher is
@@ -134,104 +120,73 @@ module macl_sig_verify_fv
   // ==========================================================================
   // Entry model
   // ==========================================================================
-  // One tracked entry per class, written one cycle after its request as in
-  // the unit. The tables are not reset, so neither is the model.
-  request_t                          request;
-  logic            [            2:0] request_valid_q;
-  request_t        [            2:0] request_q;
-  logic            [NUM_CLASSES-1:0] written_q = '0;
-  macl_sig_entry_t [NUM_CLASSES-1:0] entry_q;
+  // One followed entry per class, written when the unit writes it
+  macl_sig_entry_t                        model_entry   [NUM_CLASSES][1];
+  logic            [NUM_CLASSES-1:0][0:0] model_written;
+  logic                                   model_done;
+  logic                                   read_known;
+  logic            [    CLASS_W-1:0]      read_cls;
+  macl_sig_entry_t                        read_entry;
 
-  assign request = '{
-          write: table_req_i.write,
-          cls: table_req_i.cls,
-          index: table_req_i.index,
-          entry: table_req_i.entry,
-          known: 1'b0
-      };
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      request_valid_q <= '0;
-    end else begin
-      request_valid_q <= {request_valid_q[1:0], entry_req};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    request_q[0] <= request;
-    for (int unsigned s = 1; s < 3; s++) begin
-      request_q[s] <= request_q[s-1];
-    end
-
-    // readback as the table holds it when the read passes
-    request_q[1].entry <= entry_q[request_q[0].cls];
-    request_q[1].known <= written_q[request_q[0].cls] && request_q[0].index == track_q[request_q[0].cls];
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      if (request_valid_q[0] && request_q[0].write && request_q[0].cls == CLASS_W'(c)
-          && request_q[0].index == track_q[c]) begin
-        written_q[c] <= 1'b1;
-        entry_q[c]   <= request_q[0].entry;
-      end
-    end
-  end
+  macl_sig_table_model #(
+      .WordW($bits(macl_sig_entry_t)),
+      .Depth(1)
+  ) u_model (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (entry_req),
+      .write_i     (table_req_i.write),
+      .cls_i       (table_req_i.cls),
+      .index_i     (table_req_i.index),
+      .word_i      (table_req_i.entry),
+      .track_i     (track_i),
+      .word_o      (model_entry),
+      .written_o   (model_written),
+      .done_o      (model_done),
+      .read_known_o(read_known),
+      .read_cls_o  (read_cls),
+      .read_word_o (read_entry)
+  );
 
   // ==========================================================================
   // Reference pipeline
   // ==========================================================================
-  lookup_t [VERIFY_STAGES-1:0] lookup_q;
+  macl_sig_ref_pipe #(
+      .Stages(VERIFY_STAGES),
+      .data_t(lane_class_t),
+      .Reset (1'b1)
+  ) u_valid (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i(lookup_valid_i),
+      .data_o(valid_q)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned s = 0; s < VERIFY_STAGES; s++) begin
-        lookup_q[s].valid <= '0;
-      end
-    end else begin
-      lookup_q[0].valid <= lookup_valid_i;
-      for (int unsigned s = 1; s < VERIFY_STAGES; s++) begin
-        lookup_q[s].valid <= lookup_q[s-1].valid;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    lookup_q[0].index  <= index_i;
-    lookup_q[0].window <= window_i;
-    lookup_q[0].avail  <= avail_i;
-    for (int unsigned s = 1; s < VERIFY_STAGES; s++) begin
-      lookup_q[s].index  <= lookup_q[s-1].index;
-      lookup_q[s].window <= lookup_q[s-1].window;
-      lookup_q[s].avail  <= lookup_q[s-1].avail;
-    end
-  end
+  macl_sig_ref_pipe #(
+      .Stages(VERIFY_STAGES),
+      .data_t(lookup_t)
+  ) u_lookup (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .data_i({index_i, window_i, avail_i}),
+      .data_o(lookup_q)
+  );
 
   // ==========================================================================
   // Properties
   // ==========================================================================
-  lookup_t                                             out;
-  macl_sig_entry_t                                     expected_rdata;
-  logic            [HIST_BYTES+SIG_MAX_BYTES-1:0][7:0] window;
+  lane_class_t                                     out_valid;
+  lookup_t                                         out;
+  logic        [HIST_BYTES+SIG_MAX_BYTES-1:0][7:0] window;
 
-  assign out    = lookup_q[VERIFY_STAGES-1];
-  assign window = (8 * (HIST_BYTES + SIG_MAX_BYTES))'(out.window);
-
-  // Bytes at and above the class's longest signature read 0
-  always_comb begin
-    expected_rdata = request_q[2].entry;
-    for (int unsigned i = 0; i < SIG_MAX_BYTES; i++) begin
-      if (i >= class_max_len(32'(request_q[2].cls))) expected_rdata.bytes[i] = 8'h00;
-    end
-  end
+  assign out_valid = valid_q[VERIFY_STAGES-1];
+  assign out       = lookup_q[VERIFY_STAGES-1];
+  assign window    = (8 * (HIST_BYTES + SIG_MAX_BYTES))'(out.window);
 
   always_comb begin
     if (rst_ni) begin
-      assert (table_done == request_valid_q[2]);
-      if (request_valid_q[2] && !request_q[2].write && request_q[2].known) begin
-        assert (entry_rdata == expected_rdata);
-      end
+      assert (table_done == model_done);
+      if (read_known) assert (entry_rdata == ref_readback(read_entry, 32'(read_cls)));
     end
   end
 
@@ -244,18 +199,18 @@ module macl_sig_verify_fv
       logic tracked;
       logic match;
 
-      assign tracked = written_q[c] && out.index[j][c] == track_q[c];
-      assign match   = ref_match(window, j, entry_q[c], out.avail[j]);
+      assign tracked = model_written[c][0] && out.index[j][c] == track_q[c];
+      assign match   = ref_match(window, j, model_entry[c][0], out.avail[j]);
 
       always_comb begin
         if (rst_ni) begin
           // no hit and no ID without a lookup
-          if (!out.valid[j][c]) assert (!hit[j][c]);
+          if (!out_valid[j][c]) assert (!hit[j][c]);
           if (!hit[j][c]) assert (id[j][c] == '0);
           // the tracked entry hits exactly on a match, with its ID
-          if (out.valid[j][c] && tracked) begin
+          if (out_valid[j][c] && tracked) begin
             assert (hit[j][c] == match);
-            if (match) assert (id[j][c] == entry_q[c].id);
+            if (match) assert (id[j][c] == model_entry[c][0].id);
           end
         end
       end
@@ -269,10 +224,10 @@ module macl_sig_verify_fv
         assign stored = u_dut.g_class[c].g_lane[j].u_entry_ram.mem_q[track_q[c]];
 
         always_comb begin
-          if (!first_q && written_q[c]) begin
-            assert (stored[ID_W-1:0] == entry_q[c].id);
-            assert (32'(stored[ID_W+:LenW]) + KeyLen == 32'(entry_q[c].length));
-            assert (stored[class_entry_w(c)-1-:8*MaxLen] == entry_q[c].bytes[MaxLen-1:0]);
+          if (!first_q && model_written[c][0]) begin
+            assert (stored[ID_W-1:0] == model_entry[c][0].id);
+            assert (32'(stored[ID_W+:LenW]) + KeyLen == 32'(model_entry[c][0].length));
+            assert (stored[class_entry_w(c)-1-:8*MaxLen] == model_entry[c][0].bytes[MaxLen-1:0]);
           end
         end
       end

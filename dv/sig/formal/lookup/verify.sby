@@ -11,11 +11,13 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang -D MACL_NO_ASSERT -I rtl/include rtl/sig/pkg/macl_sig_pkg.sv -f rtl/common/common.f -f rtl/sig/verify/verify.f macl_sig_lookup_ref_pkg.sv macl_sig_verify_fv.sv --top macl_sig_verify_fv -G BeatBytes=2 -G Class0Capacity=8 -G Class1Capacity=16 -G Class2Capacity=8
+read_slang -D MACL_NO_ASSERT -I rtl/include rtl/sig/pkg/macl_sig_pkg.sv -f rtl/common/common.f -f rtl/sig/verify/verify.f macl_sig_lookup_ref_pkg.sv macl_sig_ref_pipe.sv macl_sig_table_model.sv macl_sig_verify_fv.sv --top macl_sig_verify_fv -G BeatBytes=2 -G Class0Capacity=8 -G Class1Capacity=16 -G Class2Capacity=8
 prep -top macl_sig_verify_fv
 flatten
 
 [files]
 rtl rtl
 dv/sig/formal/lookup/macl_sig_lookup_ref_pkg.sv
+dv/sig/formal/lookup/macl_sig_ref_pipe.sv
+dv/sig/formal/lookup/macl_sig_table_model.sv
 dv/sig/formal/lookup/macl_sig_verify_fv.sv

@@ -18,6 +18,13 @@ extra event, on a wrong register response, on an assertion or on the cycle
 watchdog. A register predictor computes each AXI response from the order of
 checks of the interface specification (Section 10.2).
 
+The driver, monitor, master, predictor and scoreboard are classes of the
+package ``macl_sig_tb_pkg``, each in its own file in ``dv/sig/tb``. The bench
+module ``tb_sig`` holds the clock, reset, design, port checkers, the tasks
+that the tests share and the dispatcher. The tests themselves are grouped by
+subject in the files of ``dv/sig/tb/tests`` (traffic, framing and limits,
+registers, races, reset, targets and soak), which ``tb_sig`` includes.
+
 The signature sets and the tables are built in C on fixed seeds, and every
 class is built with a nonzero seed chosen by the test. The table
 builder follows Section 6 of the interface specification: buckets largest
@@ -295,6 +302,18 @@ S-box layer tied to their proved references. The
 same properties run as concurrent SVA when the lookup checkers are bound into
 a bench. "Signature Matcher Formal Proofs of the Lookup Path" gives the
 harnesses, the assumptions, the run times, the planted faults and the limits.
+
+The register block is proved alone at the shipped capacities, through its
+ports, against a reference model of the registers written from Sections 3.2,
+8.1, 9 and 10.2 of the interface specification. The AXI4-Lite rules (nothing
+taken in reset, one response per request, stable responses, the order of
+service and a response bound) are proved complete. The refusals and read
+data, the control outputs, the table command and readback, the sticky errors
+with the interrupt, and the counters are proved bounded, at depths 10 to 14
+from reset. "Signature Matcher Formal Proofs of the Register Block" gives the
+assumptions, the depths, the mutated netlists that the proofs caught, the
+limits and the wording that the proofs propose where the specification is
+open.
 
 5 Mutants
 =========

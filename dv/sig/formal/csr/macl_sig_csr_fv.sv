@@ -96,7 +96,7 @@ module macl_sig_csr_fv
 
   typedef logic [ErrBits-1:0] err_t;
 
-  // Registers of Section 9 that hold their value between accesses
+  // Registers that hold their value between accesses
   typedef struct packed {
     logic                                  enable;
     err_t                                  irq_enable;
@@ -174,7 +174,7 @@ module macl_sig_csr_fv
     return refusal;
   endfunction
 
-  // Refusal of a write, in the order of the error table
+  // Refusal of a write, first failing check in order
   function automatic err_t write_refusal(regs_t regs, logic [AXI_ADDR_W-1:0] addr,
                                          logic [AXI_DATA_W-1:0] data, logic [3:0] strb,
                                          logic stopped);
@@ -795,7 +795,7 @@ module macl_sig_csr_fv
         if (r_new) assert (!(write_first_q && pair_open && !b_served_q));
         if (b_new) assert (!read_first_q);
 
-        // no request waits for ever
+        // no request waits past the bound
         assert (stall_q < ResponseBound);
       end
     end

@@ -3,14 +3,24 @@
 # Signature matcher top-level bench with the reference model
 # ============================================================================
 
-SIG_TB_SRCS := dv/sig/tb/macl_sig_tb_if.sv dv/sig/tb/macl_sig_tb_pkg.sv dv/sig/tb/tb_sig.sv
+SIG_TB_SRCS    := dv/sig/tb/macl_sig_tb_if.sv dv/sig/tb/macl_sig_tb_pkg.sv dv/sig/tb/tb_sig.sv
+SIG_TB_INC     := +incdir+dv/sig/tb
+SIG_TB_CLASSES := $(wildcard dv/sig/tb/macl_sig_*.svh)
+SIG_TB_HDRS    := $(wildcard dv/sig/tb/*.svh dv/sig/tb/tests/*.svh)
 
 BENCHES   += sig
 sig_TOP   := tb_sig
 sig_SRCS   = -f rtl/sig/sig.f $(SIG_MODEL_PKG) $(SIG_TB_SRCS) \
              $(SIG_MODEL_SRCS)
-sig_FLAGS := -Wno-MULTIDRIVEN
-sig_DEPS   = $(SIG_MODEL_DEPS)
+sig_FLAGS := $(SIG_TB_INC) -Wno-MULTIDRIVEN
+sig_DEPS   = $(SIG_MODEL_DEPS) $(SIG_TB_HDRS)
+
+# The gate benches of netlist.mk, which make reads ahead of this file, compile
+# the bench package too
+sig_layout_FLAGS += $(SIG_TB_INC)
+sig_layout_DEPS  += $(SIG_TB_CLASSES)
+sig_gate_FLAGS   += $(SIG_TB_INC)
+sig_gate_DEPS    += $(SIG_TB_CLASSES)
 
 # Sets, traffic and sequences
 TESTS += sig:random_full:101

@@ -287,9 +287,11 @@ module macl_sig_index_fv
       // then hold what the reference computes. Stated as equalities they
       // spare the solver from matching the two multipliers anew.
       if (CheckInduct && Formula && Checked) begin : g_stages
-        logic [15:0] f1    [3];
-        logic [15:0] f2    [3];
+        logic [15:0] f1      [3];
+        logic [15:0] f2      [3];
         logic [15:0] d0;
+        logic [ 3:0] busy;
+        logic        counted;
         logic        equal;
 
         for (genvar s = 0; s < 3; s++) begin : g_stage
@@ -298,6 +300,21 @@ module macl_sig_index_fv
         end
 
         assign d0 = {8'h0, pilot_q[2][j][c][7:0]};
+
+        // lookups in flight carry the held count
+        assign busy = {
+          u_dut.g_class[c].valid_m1_q[j],
+          u_dut.g_class[c].valid_m0_q[j],
+          u_dut.g_class[c].valid_p1_q[j],
+          u_dut.g_class[c].valid_p0_q[j]
+        };
+
+        always_comb begin
+          counted = (busy == '0) || (u_dut.g_class[c].count_q == count_held_q[c]);
+          for (int unsigned s = 0; s < 4; s++) begin
+            if (busy[s] && lookup_q[s].count[c] != count_held_q[c]) counted = 1'b0;
+          end
+        end
 
         assign equal = (u_dut.g_class[c].f1_p0_q[j] == f1[0])
             && (u_dut.g_class[c].f2_p0_q[j] == f2[0])
@@ -309,14 +326,13 @@ module macl_sig_index_fv
             && (u_dut.g_class[c].v_m1_q[j]
                 == ref_index_v(
             lookup_q[3].hash[j][c], pilot_q[3][j][c]
-        ));
+        )) && counted;
 
+        // The assertion holds trivially in the first cycle, and is stated
+        // there too so that the induction step takes it without a condition.
         always_comb begin
-          if (first_q) begin
-            assume (equal);
-          end else begin
-            assert (equal);
-          end
+          if (first_q) assume (equal);
+          assert (equal);
         end
       end
 

@@ -57,6 +57,8 @@ TESTS += sig:stopped_rise:133
 TESTS += sig:split_write:134
 TESTS += sig:framing_clear:135
 TESTS += sig:tbl_cmd_unused:136
+TESTS += sig:readback_hold:140
+TESTS += sig:readback_reset:141
 
 # Targets
 TESTS += sig:latency:126
@@ -72,3 +74,13 @@ TESTS += sig:soak_reset:211
 TESTS += sig:soak_reset:212
 sig_SRCS += dv/sig/coverage/macl_sig_cover.sv
 sig_SRCS += $(SIG_BIND_SRCS)
+
+# Gate bench traffic at capacities 4, 8 and 4, one bucket in classes 0 and 2
+BENCHES         += sig_small
+sig_small_TOP   := tb_sig_gate
+sig_small_SRCS   = -f rtl/sig/sig.f $(SIG_GATE_TB) $(SIG_MODEL_SRCS)
+sig_small_FLAGS := -GBeatBytes=2 -GClass0Capacity=4 -GClass1Capacity=8 -GClass2Capacity=4 \
+                   $(SIG_TB_INC) -Wno-MULTIDRIVEN
+sig_small_DEPS   = $(SIG_GATE_TB) $(SIG_MODEL_DEPS) $(SIG_TB_CLASSES)
+
+TESTS += sig_small:traffic:142

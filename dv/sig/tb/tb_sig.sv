@@ -465,6 +465,7 @@ module tb_sig;
   `include "tests/races.svh"
   `include "tests/soak_tables.svh"
   `include "tests/soak.svh"
+  `include "tests/escapes.svh"
 
   // --------------------------------------------------------------------------
   // Dispatcher
@@ -508,6 +509,8 @@ module tb_sig;
       "tbl_cmd_unused":     test_tbl_cmd_unused();
       "soak":               test_soak(0);
       "soak_reset":         test_soak(1);
+      "readback_hold":      test_readback_hold();
+      "readback_reset":     test_readback_reset();
       default:              fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -61,6 +61,8 @@ ones with their own references.
    frontend           tb_sig_frontend     Shipped and formal          Windows, valid lengths, context, credits
    sig_flow           tb_sig_flow         Formal                      Flow checker on front end and events
    sig_flow_full      tb_sig_flow         Shipped                     As sig_flow
+   sig_small          tb_sig_gate         Capacities 4, 8 and 4,      Traffic test of Section 6.2 on seed 142, with
+                                          2-byte beats                one bucket in classes 0 and 2
    =================  ==================  ==========================  ================================================
 
 ``sig_model:selftest:1`` runs the C model, builder and index check alone: the
@@ -226,6 +228,11 @@ loads its tables through the registers.
                              the later of the two otherwise
    tbl_cmd_unused:136        TBL_CMD with every unused bit set in pilot and entry reads, writes and
                              refusals of every class, against the outcome with the bits clear
+   readback_hold:140         Readback registers against the built words after entry and pilot reads in
+                             every class, after table writes over the entry and bucket read, during
+                             traffic and after a stop
+   readback_reset:141        Readback registers read 0 after resets in traffic and while stopped, after
+                             table writes, and for each kind until its own first table read
    latency:126               Latency of every event that finds the port free (Section 5.4)
    throughput:127            Traffic within the bound of Section 5.5 at full capacity: no intake stall
    records:128               Three-beat packets with two matches in the first beat

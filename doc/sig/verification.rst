@@ -486,3 +486,116 @@ differs), a match allowed at offset 65,535 (extra match event), and the
 front end's packet flag left out of reset (``pay_ready_o`` high while
 stopped after the reset in phase 4, with seeds 61 and 62, where the
 power-on reset from random state did not show it).
+
+7 Coverage of the interface rules
+=================================
+
+Every rule of the interface specification that can be seen at the ports was
+traced to the tests whose checks fail when the design breaks it. Table 8 lists
+the rules by section with those tests. The latency of Section 5.4 is also
+checked on every event of every test. The C model was read against Sections
+4.2, 5.2 and 5.3 and follows them, so it serves as the expected value of the
+match rule, the event order and the end event.
+
+.. table:: Table 8. Interface rules and their tests
+
+   ====================================================  =========  ==========================================
+   Rule                                                  Section    Tests
+   ====================================================  =========  ==========================================
+   Outputs in reset, release, access in the first cycle  3.2        reset_traffic:121, reset_first_cycle:122
+   Reset of registers, packet state, records, credits    3.2        reset_traffic:121, count_zero:152,
+                                                                    exact_slack:153
+   AXI transfers cut by a reset                          3.2        axi_reset:157
+   Keep of every beat, empty packets, tag                4.1        short_packets:111, framing:112,
+                                                                    keep_lanes:151
+   Idle cycles inside packets                            4.1        idle_gaps:114
+   Offsets, packet length and its saturation             4.2        oversize:113, count_saturation:130,
+                                                                    long_packet:159
+   Intake while enabled or inside a packet               4.3        disable_reload:116, counters_held:155
+   Event fields at their bit positions                   5.1        event_layout:150
+   Events of a packet and their order                    5.2        random_full:101, lanes:105, suffix:107
+   Match rule, length check, keep of the matched byte    5.3        edges:106, near_miss:108, boundary:110,
+                                                                    keep_lanes:151
+   Latency of 16 cycles                                  5.4        latency:126, garbage_tables:131
+   One beat per cycle up to a slack of exactly 16        5.5, 8.2   throughput:127, records:128,
+                                                                    exact_slack:153
+   Intake throttled beyond the slack, nothing lost       5.5        slack_burst:129, backpressure:115
+   Hash values and index                                 6.2, 6.3   structured_counter:102,
+                                                                    structured_ascii:103,
+                                                                    structured_prefix:104, partial_sets:132,
+                                                                    sig_model:selftest:1
+   Count of 0 never matches                              6.3        count_zero:152, garbage_tables:131
+   Entry bytes and the compare under the length          6.4        random_full:101, readback:119
+   Broadcast table writes, readback of copy 0            7          lanes:105, readback:119
+   STATUS.STOPPED and the accesses at its rise           8.1        stopped_rise:133, stopped_window:158
+   Table, count and seed accesses only when stopped      8.1        busy_traffic:117, busy_idle:118,
+                                                                    busy_stopping:154
+   Byte strobes and unused bits                          9.1        register_errors:120, tbl_cmd_unused:136,
+                                                                    counters_held:155
+   One request at a time, write first, B after effect    9.1        split_write:134, reset_first_cycle:122,
+                                                                    counters_held:155
+   Register map and decode of every address              9.2        register_errors:120, decode_scan:156
+   Reset values, readback registers 0 after reset        9.2        random_init:123, soak_reset:211,
+                                                                    decode_scan:156
+   Sticky bits, clear by writing 1, interrupt and mask   9.3        irq_counters:125, framing_clear:135
+   Counters and sticky bits at the event handshake       9.3, 10.1  counters_held:155, soak:201
+   Table command fields and readback                     9.4        readback:119, tbl_cmd_unused:136
+   Framing and oversize outcome                          10.1       framing:112, oversize:113
+   Order of the refusal checks                           10.2       register_errors:120, busy_stopping:154
+   ====================================================  =========  ==========================================
+
+One rule is not checked by any test. The 32-bit wrap of PACKETS, MATCHES and
+FRAMING needs 2^32 events. A class with one bucket exists only at a capacity
+of 4, which ``sig_small:traffic:142`` runs in the gate bench.
+
+Tests 150 to 159 cover the rules that no earlier test would have failed on.
+Table 9 gives their stimulus and check. Each loads small sets, simulates
+fewer than 20,000 cycles and runs in under 12 seconds. The scoreboard compares
+events as values of ``macl_sig_event_t``, the type that the design also uses
+for ``evt_o``, so a wrong bit position in that type passes every test that
+compares events. For that reason ``event_layout`` checks the positions of
+Section 5.1 on the type itself.
+
+.. table:: Table 9. Tests of the interface rules
+
+   ====================  ==================================================================================
+   Test                  Stimulus and check
+   ====================  ==================================================================================
+   event_layout:150      Each event field set alone in the type and compared with its bits in Section 5.1,
+                         then events of both kinds on the pins, where the fields of the other kind are zero
+   keep_lanes:151        Signatures ending in lanes of a last beat whose keep bit is clear, for every keep
+                         and in empty last beats. Signatures with a prefix of zero or all-one bytes, sent
+                         with part of the prefix cut at the packet start and after a packet that ends in
+                         those bytes. No match against the model
+   count_zero:152        One signature per class, so that every key indexes entry 0. Counts set to 0 and
+                         back with the first beat already waiting at the port, and enable after a reset
+                         with the tables intact. No match at count 0, and a match at count 1 from the
+                         first beat, also with every seed 0
+   exact_slack:153       Runs whose events exceed their beats by exactly 16, among them a beat of 17
+                         events followed by beats of one event. No intake stall, also after a reset that
+                         cut a backlog of records held at the event port
+   busy_stopping:154     Table, count and seed accesses with ENABLE clear while events wait at the port
+                         and while a packet is unfinished. SLVERR, BUSY, read data 0 and STOPPED 0, then
+                         the addressed pilots, entries, counts and seeds read back unchanged. BUSY ahead
+                         of every range and length check while running
+   counters_held:155     PACKETS, MATCHES, FRAMING, ERR_STATUS and ``irq_o`` exact while events are held
+                         at the port and after each single handover. ``pay_ready_o`` high in the cycle
+                         after the B response of ENABLE, and a CTRL write without strobe 0 ignored
+   decode_scan:156       Every word address read, every address that is not writable written, and every
+                         register written at its three unaligned addresses. DECODE alone is set, nothing
+                         else changes, and the readback registers read 0 from reset
+   axi_reset:157         Reset with a write whose address or data alone was taken, and with a B response
+                         or read data not yet taken. No response after the reset, and the next write
+                         goes to its own address with its own data
+   stopped_window:158    A COUNT0 read or a STATUS read started at each edge around the handover of the
+                         last event of a stop. COUNT0 is accepted exactly where STATUS shows STOPPED,
+                         never while the event waits, and once accepted stays accepted
+   long_packet:159       A packet of 131,176 bytes with signatures ending before 65,535 and where a 16-bit
+                         or 17-bit byte count wraps. Matches up to offset 65,534 only, and the end event
+                         with length 65,535 and oversize
+   ====================  ==================================================================================
+
+Two of these tests were also run against faults planted in a copy of the
+design package. With the record FIFO one entry shallower, ``exact_slack``
+stalls intake while ``throughput`` and ``records`` pass. With two event fields
+swapped, ``event_layout`` fails while ``framing`` passes.

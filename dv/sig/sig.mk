@@ -60,6 +60,18 @@ TESTS += sig:tbl_cmd_unused:136
 TESTS += sig:readback_hold:140
 TESTS += sig:readback_reset:141
 
+# Interface rules
+TESTS += sig:event_layout:150
+TESTS += sig:keep_lanes:151
+TESTS += sig:count_zero:152
+TESTS += sig:exact_slack:153
+TESTS += sig:busy_stopping:154
+TESTS += sig:counters_held:155
+TESTS += sig:decode_scan:156
+TESTS += sig:axi_reset:157
+TESTS += sig:stopped_window:158
+TESTS += sig:long_packet:159
+
 # Targets
 TESTS += sig:latency:126
 TESTS += sig:throughput:127

@@ -466,6 +466,7 @@ module tb_sig;
   `include "tests/soak_tables.svh"
   `include "tests/soak.svh"
   `include "tests/escapes.svh"
+  `include "tests/audit.svh"
 
   // --------------------------------------------------------------------------
   // Dispatcher
@@ -511,6 +512,16 @@ module tb_sig;
       "soak_reset":         test_soak(1);
       "readback_hold":      test_readback_hold();
       "readback_reset":     test_readback_reset();
+      "event_layout":       test_event_layout();
+      "keep_lanes":         test_keep_lanes();
+      "count_zero":         test_count_zero();
+      "exact_slack":        test_exact_slack();
+      "busy_stopping":      test_busy_stopping();
+      "counters_held":      test_counters_held();
+      "decode_scan":        test_decode_scan();
+      "axi_reset":          test_axi_reset();
+      "stopped_window":     test_stopped_window();
+      "long_packet":        test_long_packet();
       default:              fail($sformatf("unknown test %s", name));
     endcase
   endtask

@@ -88,7 +88,10 @@ synchronizer, so the block leaves reset at the second rising edge of
 ``evt_valid_o``, ``irq_o`` and every AXI valid and ready output are low, so no
 port takes a transfer. A master may offer an AXI request in the first cycle
 after reset ends. The AXI ready outputs come from registers, so they rise one
-cycle later, and the handshake follows then.
+cycle later, and the handshake follows then. A reset ends every AXI
+transfer in progress. A write of which only the address or only the data has
+been taken is dropped, and a B response or read data not yet taken is not
+presented after reset.
 
 Reset clears every register of Section 9 to its reset value, clears the
 packet state, the record FIFO and every credit, and leaves the matcher
@@ -201,8 +204,10 @@ list gives the same events. Matches never span packets.
 A beat is accepted in cycle t when ``pay_valid_i`` and ``pay_ready_o`` are
 both high at the rising edge that ends cycle t. The first event that the beat
 yields is presented (``evt_valid_o`` high) in cycle t + 16, when no earlier
-event is still waiting at the port in that cycle. Each further event of the
-same beat follows in the next cycle that the port is free. The figure is 16
+event is still waiting at the port in that cycle. When one is, the first
+event of the beat follows in the next cycle that the port is free. Each
+further event of the same beat follows in the next cycle that the port is
+free. The figure is 16
 cycles for every signature set and every count, and backpressure on the event
 port never changes it for a beat whose events find the port free.
 
@@ -341,7 +346,11 @@ The matcher is stopped when ENABLE is clear, no packet is in progress at the
 payload port, no beat is in the pipeline, the record FIFO is empty and no
 event waits at the event port. STATUS.STOPPED shows this state. It rises at
 the earliest one cycle after the last event of the last packet leaves, and
-falls in the cycle after software sets ENABLE.
+falls in the cycle after software sets ENABLE. An access is checked against
+the stopped state of the cycle in which it is decided, so a table, count or
+seed access is accepted exactly when a STATUS read issued in its place would
+return STOPPED set. An access that meets the rise of STOPPED is either
+refused for BUSY or carried out.
 
 Table reads and writes, class counts and class seeds are accessible only in
 the stopped state, because every table copy's one port belongs to the lookups
@@ -369,14 +378,18 @@ Registers are 32 bits wide at word addresses. Byte strobes apply to every
 writable register, and the bytes not strobed keep their value. A write to
 TBL_CMD must strobe all four bytes. Reads of unused bits return 0.
 
-The block serves one AXI request at a time. When a read and a write are both
+The block serves one AXI request at a time, and answers each within 8
+cycles of taking it, not counting cycles in which a response waits for the
+master. When a read and a write are both
 waiting, the write is served first. A write is waiting once both its address
 and its data have been taken, and a read that arrives while only one of them
 has been taken is served first. The B response of a write comes only
 after its effect is complete, so a read or a command issued after the B
 response sees it. In particular, after the B response of a TBL_CMD read the
 readback registers hold the new data, and after the B response of a TBL_CMD
-write every copy holds the new word.
+write every copy holds the new word. A write takes effect at the clock edge
+that presents its B response. A read returns the value that the register
+held in one cycle between its address handshake and its R response.
 
 A refused access returns SLVERR, writes nothing, returns 0 as read data, and
 sets one bit of ERR_STATUS. The checks are made in the order of the table in

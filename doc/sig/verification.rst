@@ -295,20 +295,21 @@ to show that each proof can fail.
 
 The lookup path is proved unit by unit at the formal size (2-byte beats,
 capacities 8, 16 and 8) against reference functions written from Sections
-5.3 and 6 of the interface specification. The index proof, by k-induction,
-covers the lookup valid 5 cycles after the key and its gate by the count, the
-index range, the broadcast pilot writes as every lane reads them and the
-pilot readback. A bounded run of depth 12 proves the index formula for any
-pilot word. The verify proof, by k-induction, covers the hit rule with its
-length check, the IDs, the latency of 4 cycles, the broadcast entry writes and
-the entry readback. The hash is proved in three parts: the CRC trees and the
-S-box module against the reference for all inputs, the first S-box layer and
-MixColumns of every lane and class, and the whole unit lane by lane and class
-by class in bounded runs of depth 6, with the MixColumns words and the second
-S-box layer tied to their proved references. The
-same properties run as concurrent SVA when the lookup checkers are bound into
-a bench. "Signature Matcher Formal Proofs of the Lookup Path" gives the
-harnesses, the assumptions, the run times, the planted faults and the limits.
+5.3 and 6 of the interface specification. Every lookup proof is complete. The
+index proof, by k-induction, covers the lookup valid 5 cycles after the key
+and its gate by the count, the index range, the broadcast pilot writes as
+every lane reads them and the pilot readback. A second index proof, by
+induction, covers the index formula for any pilot word. The verify proof, by
+k-induction, covers the hit rule with its length check, the IDs, the latency
+of 4 cycles, the broadcast entry writes and the entry readback. The hash is
+proved in three parts: the CRC trees and the S-box module against the
+reference for all inputs, the first S-box layer and MixColumns of every lane
+and class, and the whole unit lane by lane and class by class, with the
+MixColumns words and the second S-box layer tied to their proved references.
+The last two parts are proved by k-induction. The same properties run as
+concurrent SVA when the lookup checkers are bound into a bench. "Signature
+Matcher Formal Proofs of the Lookup Path" gives the harnesses, the
+assumptions, the run times, the planted faults and the limits.
 
 The register block is proved alone at the shipped capacities, through its
 ports, against a reference model of the registers written from Sections 3.2,

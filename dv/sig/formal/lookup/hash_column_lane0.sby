@@ -4,11 +4,11 @@
 # ============================================================================
 
 [options]
-mode bmc
-depth 4
+mode prove
+depth 3
 
 [engines]
-smtbmc bitwuzla
+smtbmc boolector
 
 [script]
 read_slang -D MACL_NO_ASSERT -I rtl/include rtl/sig/pkg/macl_sig_pkg.sv -f rtl/sig/hash/hash.f macl_sig_lookup_ref_pkg.sv macl_sig_crc_ref.sv macl_sig_hash_fv.sv --top macl_sig_hash_fv -G BeatBytes=2 -G ColumnOnly=1 -G OnlyLane=0

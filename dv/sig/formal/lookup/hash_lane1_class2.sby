@@ -4,11 +4,13 @@
 # ============================================================================
 
 [options]
-mode bmc
-depth 6
+mode prove
+depth 2
 
+# Boolector closes the induction step in under a minute. Bitwuzla did not
+# finish it in 5 minutes.
 [engines]
-smtbmc bitwuzla
+smtbmc boolector
 
 [script]
 read_slang -D MACL_NO_ASSERT -I rtl/include rtl/sig/pkg/macl_sig_pkg.sv -f rtl/sig/hash/hash.f macl_sig_lookup_ref_pkg.sv macl_sig_crc_ref.sv macl_sig_hash_fv.sv --top macl_sig_hash_fv -G BeatBytes=2 -G OnlyLane=1 -G OnlyClass=2

@@ -243,7 +243,9 @@ module macl_sig_hash_fv
   // reference keeps its own copies that load alike. Both start from the same
   // unknown value, and the unit's must then follow the reference, as must the
   // held words. As equalities they hand the solver equal words instead of
-  // equal-when-loaded ones, so each step is checked one stage at a time.
+  // equal-when-loaded ones, so each step is checked one stage at a time. An
+  // equality is asserted in the first cycle too, where it is assumed, so that
+  // the induction step takes it without a condition on that cycle.
   localparam int unsigned FirstByte = HIST_BYTES + 1 - class_key_len(NUM_CLASSES - 1);
 
   logic           [WindowBytes-1:FirstByte][            7:0] window_used;
@@ -300,10 +302,9 @@ module macl_sig_hash_fv
       if (first_q) begin
         assume (u_dut.h1_window_q == window_used);
         assume (u_dut.h1_seed_q == stage_q[0].seed);
-      end else begin
-        assert (u_dut.h1_window_q == window_used);
-        assert (u_dut.h1_seed_q == stage_q[0].seed);
       end
+      assert (u_dut.h1_window_q == window_used);
+      assert (u_dut.h1_seed_q == stage_q[0].seed);
       if (rst_ni) begin
         assert (u_dut.h1_valid_q == stage_q[0].valid);
         assert (u_dut.h2_valid_q == stage_q[1].valid);
@@ -318,11 +319,8 @@ module macl_sig_hash_fv
           assign equal = (held_q[j][c] == seeded_q[j][c]) && (hash[j][c] == out_q[j][c]);
 
           always_comb begin
-            if (first_q) begin
-              assume (equal);
-            end else begin
-              assert (equal);
-            end
+            if (first_q) assume (equal);
+            assert (equal);
           end
         end
       end

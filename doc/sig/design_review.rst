@@ -65,9 +65,14 @@ names are bench:test:seed as registered in the make fragments.
        such bits are ignored or refused.
    7   The top level was not in the Verible format of the  Low       Formatted with verible-verilog-format. The logic    make lint; the sig bench tests.
        other units, against the house style.                         is unchanged.
-   8   The register block gave the capacity check, the     Low       Left as it is. Thirteen rows of the mutant table    Not applicable, as nothing was changed.
-       class tables, the strobes and the response codes              are tied to lines of this file by number and text,
-       literal widths instead of named ones.                         and the edit would drop them.
+   8   The register block gave the capacity check, the     Low       Every width, code and field is named, in a package  make lint, make elab and every sig test;
+       class tables, the strobes and the response codes              of the register block or as a module constant. The  mutants s1 to s3 and s6 to s15 (all killed);
+       literal widths instead of named ones.                         block is split into its AXI4-Lite port              ABC dprove of a miter of the block against the
+                                                                     (macl_sig_csr_axi), its table staging, command and  earlier file, which found them equivalent at
+                                                                     readback (macl_sig_csr_table), and the register     the ports (run once, not in CI)
+                                                                     file with the decode, checks, counters and
+                                                                     interrupt (macl_sig_csr). The 13 mutant rows moved
+                                                                     to the new lines with the same faults.
    9   At one beat per cycle with the event port ready, a  None      None needed. The slack of 16 in the interface       sig_events:throughput:7 and :8 (largest
        run whose events exceed its beats by exactly 16               specification is exact.                             backlog exactly 16, no stall),
        was worked through the credit loop. At the worst                                                                  sig_events:overslack:9, sig:slack_burst:129.

@@ -304,7 +304,7 @@ k-induction, covers the hit rule with its length check, the IDs, the latency
 of 4 cycles, the broadcast entry writes and the entry readback. The hash is
 proved in three parts: the CRC trees and the S-box module against the
 reference for all inputs, the first S-box layer and MixColumns of every lane
-and class, and the whole unit lane by lane and class by class, with the
+and class, and the whole unit with every lane and class at once, with the
 MixColumns words and the second S-box layer tied to their proved references.
 The last two parts are proved by k-induction. The same properties run as
 concurrent SVA when the lookup checkers are bound into a bench. "Signature

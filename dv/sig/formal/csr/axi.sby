@@ -10,10 +10,13 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D MACL_NO_ASSERT -I rtl/include rtl/sig/pkg/macl_sig_pkg.sv -f rtl/sig/csr/csr.f macl_sig_csr_fv.sv --top macl_sig_csr_fv -G CheckReads=0 -G CheckOutputs=0 -G CheckTable=0 -G CheckErrors=0 -G CheckCounters=0
+read_slang -D MACL_NO_ASSERT -I rtl/include rtl/sig/pkg/macl_sig_pkg.sv -f rtl/sig/csr/csr.f macl_sig_csr_ref_pkg.sv macl_sig_csr_model.sv macl_sig_csr_sva.sv macl_sig_csr_fv.sv --top macl_sig_csr_fv -G CheckReads=0 -G CheckOutputs=0 -G CheckTable=0 -G CheckErrors=0 -G CheckCounters=0
 prep -top macl_sig_csr_fv
 flatten
 
 [files]
 rtl rtl
+dv/sig/formal/csr/macl_sig_csr_ref_pkg.sv
+dv/sig/formal/csr/macl_sig_csr_model.sv
+dv/sig/formal/csr/macl_sig_csr_sva.sv
 dv/sig/formal/csr/macl_sig_csr_fv.sv

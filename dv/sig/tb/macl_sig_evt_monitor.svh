@@ -6,25 +6,25 @@
 // Event port sink with random backpressure. ready_percent is the chance of
 // ready in a cycle; stall_percent starts a run of up to stall_max low cycles.
 class macl_sig_evt_monitor;
-  virtual macl_sig_tb_if vif;
-  macl_sig_rng           rng;
-  macl_sig_scoreboard    sb;
-  int unsigned           ready_percent  = 100;
-  int unsigned           stall_percent;
-  int unsigned           stall_max      = 40;
-  bit                    hold_low;
-  int unsigned           force_ready;
-  int                    errors;
-  bit                    presented;
-  longint                present_edge;
-  macl_sig_event_t       held;
-  int unsigned           stall_left;
+  virtual macl_sig_tb_if        vif;
+  macl_sig_rng                  rng;
+  macl_sig_scoreboard           sb;
+  int unsigned                  ready_percent  = 100;
+  int unsigned                  stall_percent;
+  int unsigned                  stall_max      = 40;
+  bit                           hold_low;
+  int unsigned                  force_ready;
+  int                           errors;
+  bit                           presented;
+  longint                       present_edge;
+  logic                  [85:0] held;
+  int unsigned                  stall_left;
 
   // measurement window
-  bit                    measure;
-  longint                m_cycles;
-  longint                m_events;
-  longint                m_valid;
+  bit                           measure;
+  longint                       m_cycles;
+  longint                       m_events;
+  longint                       m_valid;
 
   function new(virtual macl_sig_tb_if vif, macl_sig_rng rng, macl_sig_scoreboard sb);
     this.vif = vif;
@@ -54,6 +54,8 @@ class macl_sig_evt_monitor;
     bit     ready;
     longint at_edge;
 
+    if ($bits(vif.evt_o) != 86)
+      error($sformatf("evt_o is %0d bits wide, not 86", $bits(vif.evt_o)));
     vif.evt_ready_i <= 1'b0;
     forever begin
       @(negedge vif.clk_i);

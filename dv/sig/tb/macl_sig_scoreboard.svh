@@ -6,11 +6,27 @@
 // Feeds every accepted beat to the model and checks every event handed
 // over, all fields, in order, with its presentation edge.
 class macl_sig_scoreboard;
+  // Event fields at their bit positions in the interface specification,
+  // kept apart from macl_sig_event_t so that a wrong layout of the design's
+  // type shows on the pins.
+  typedef struct packed {
+    logic [15:0] tag;
+    logic        is_match;
+    logic        is_end;
+    logic [1:0]  cls;
+    logic [15:0] id;
+    logic [15:0] offset;
+    logic [15:0] length;
+    logic [15:0] count;
+    logic        framing_err;
+    logic        oversize;
+  } port_event_t;
+
   typedef struct {
-    macl_sig_event_t evt;
-    longint          beat_edge;
-    bit              first_of_beat;
-    longint          beat_serial;
+    port_event_t evt;
+    longint      beat_edge;
+    bit          first_of_beat;
+    longint      beat_serial;
   } expected_t;
 
   expected_t   exp_q           [$];
@@ -50,7 +66,7 @@ class macl_sig_scoreboard;
     bit                    last;
     bit                    framing;
     bit                    seen;
-    macl_sig_event_t       end_evt;
+    port_event_t           end_evt;
   } loose_beat_t;
 
   bit                       loose;
@@ -77,6 +93,68 @@ class macl_sig_scoreboard;
   function void error(string msg);
     errors++;
     if (errors <= max_errors) $display("[%0t] SCOREBOARD ERROR: %s", $time, msg);
+  endfunction
+
+  // Event pins decoded field by field, bits 85 to 0
+  static function port_event_t decode(logic [85:0] pins);
+    port_event_t e;
+
+    e.tag         = pins[85:70];
+    e.is_match    = pins[69];
+    e.is_end      = pins[68];
+    e.cls         = pins[67:66];
+    e.id          = pins[65:50];
+    e.offset      = pins[49:34];
+    e.length      = pins[33:18];
+    e.count       = pins[17:2];
+    e.framing_err = pins[1];
+    e.oversize    = pins[0];
+    return e;
+  endfunction
+
+  // Next model event, taken from the model's fields and not through the
+  // design's event type
+  static function int pop_model(output port_event_t e);
+    int tag;
+    int is_match;
+    int is_end;
+    int cls;
+    int id;
+    int offset;
+    int length;
+    int count;
+    int framing_err;
+    int oversize;
+    int found;
+
+    found = macl_sig_model_pop(tag, is_match, is_end, cls, id, offset, length, count, framing_err,
+                               oversize);
+    e.tag = 16'(tag);
+    e.is_match = is_match[0];
+    e.is_end = is_end[0];
+    e.cls = 2'(cls);
+    e.id = 16'(id);
+    e.offset = 16'(offset);
+    e.length = 16'(length);
+    e.count = 16'(count);
+    e.framing_err = framing_err[0];
+    e.oversize = oversize[0];
+    return found;
+  endfunction
+
+  static function string text(port_event_t e);
+    if (e.is_end && !e.is_match)
+      return $sformatf(
+          "end tag %04h length %0d count %0d framing %0b oversize %0b",
+          e.tag,
+          e.length,
+          e.count,
+          e.framing_err,
+          e.oversize
+      );
+    if (e.is_match && !e.is_end)
+      return $sformatf("match tag %04h class %0d id %04h offset %0d", e.tag, e.cls, e.id, e.offset);
+    return $sformatf("malformed %h", e);
   endfunction
 
   function void on_reset();
@@ -120,8 +198,8 @@ class macl_sig_scoreboard;
 
   function void beat_accepted(logic [BEAT_BYTES-1:0][7:0] data, logic [BEAT_BYTES-1:0] keep,
                               bit last, bit [TAG_W-1:0] tag, longint at_edge);
-    macl_sig_event_t e;
-    bit              first;
+    port_event_t e;
+    bit          first;
 
     close_beat();
     macl_sig_model_beat(longint'(data), int'(keep), int'(last), int'(tag));
@@ -132,7 +210,7 @@ class macl_sig_scoreboard;
     beat_serial++;
     first = 1;
     while (macl_sig_model_pending() > 0) begin
-      void'(pop_event(e));
+      void'(pop_model(e));
       exp_q.push_back('{evt: e, beat_edge: at_edge, first_of_beat: first,
                       beat_serial: beat_serial});
       first = 0;
@@ -146,8 +224,8 @@ class macl_sig_scoreboard;
   // ------------------------------------------------------------------------
   function void loose_beat(logic [BEAT_BYTES-1:0][7:0] data, logic [BEAT_BYTES-1:0] keep, bit last,
                            bit [TAG_W-1:0] tag, longint at_edge);
-    loose_beat_t     b;
-    macl_sig_event_t e;
+    loose_beat_t b;
+    port_event_t e;
 
     if (loose_offset == 0) begin
       loose_packet++;
@@ -171,8 +249,8 @@ class macl_sig_scoreboard;
     };
     // the model holds no signature, so it yields the end event alone
     while (macl_sig_model_pending() > 0) begin
-      void'(pop_event(e));
-      if (!e.is_end || !last) error($sformatf("model event off a last beat: %s", event_str(e)));
+      void'(pop_model(e));
+      if (!e.is_end || !last) error($sformatf("model event off a last beat: %s", text(e)));
       b.end_evt = e;
     end
     loose_q.push_back(b);
@@ -195,7 +273,7 @@ class macl_sig_scoreboard;
     return 1;
   endfunction
 
-  function void loose_event(macl_sig_event_t got, longint present_edge, longint handover_edge);
+  function void loose_event(port_event_t got, longint present_edge, longint handover_edge);
     loose_beat_t b;
     int          o;
     int          c;
@@ -212,7 +290,7 @@ class macl_sig_scoreboard;
            (got.is_end || o >= int'(loose_q[0].base) + BEAT_BYTES))
     void'(loose_q.pop_front());
     if (loose_q.size() == 0) begin
-      error($sformatf("extra event at edge %0d: %s", handover_edge, event_str(got)));
+      error($sformatf("extra event at edge %0d: %s", handover_edge, text(got)));
       last_handover = handover_edge;
       return;
     end
@@ -229,7 +307,7 @@ class macl_sig_scoreboard;
             handover_edge,
             got.tag,
             b.tag,
-            event_str(
+            text(
                 got
             )
             ));
@@ -241,7 +319,7 @@ class macl_sig_scoreboard;
               "match at edge %0d outside its beat (offsets %0d up): %s",
               handover_edge,
               b.base,
-              event_str(
+              text(
                   got
               )
               ));
@@ -254,7 +332,7 @@ class macl_sig_scoreboard;
                 b.keep,
                 b.framing,
                 c > 2 ? 0 : loose_count[c],
-                event_str(
+                text(
                     got
                 )
                 ));
@@ -264,11 +342,7 @@ class macl_sig_scoreboard;
                 b.packet, o, loose_entry[c][int'(got.id)]
             ))
           error($sformatf(
-                "match at edge %0d names no entry held in the payload: %s",
-                handover_edge,
-                event_str(
-                    got
-                )
+                "match at edge %0d names no entry held in the payload: %s", handover_edge, text(got)
                 ));
         else loose_checked_matches++;
       end
@@ -278,7 +352,7 @@ class macl_sig_scoreboard;
               handover_edge,
               loose_last_offset,
               loose_last_cls,
-              event_str(
+              text(
                   got
               )
               ));
@@ -288,18 +362,17 @@ class macl_sig_scoreboard;
       match_count++;
     end else begin
       if (!b.last) begin
-        error($sformatf(
-              "end event at edge %0d without a last beat: %s", handover_edge, event_str(got)));
+        error($sformatf("end event at edge %0d without a last beat: %s", handover_edge, text(got)));
       end else begin
-        b.end_evt.count = COUNT_W'(loose_matches > 65535 ? 65535 : loose_matches);
+        b.end_evt.count = 16'(loose_matches > 65535 ? 65535 : loose_matches);
         if (got !== b.end_evt)
           error($sformatf(
                 "end event at edge %0d\n  got      %s\n  expected %s",
                 handover_edge,
-                event_str(
+                text(
                     got
                 ),
-                event_str(
+                text(
                     b.end_evt
                 )
                 ));
@@ -326,7 +399,7 @@ class macl_sig_scoreboard;
   endfunction
 
   // Timing of Section 5.4
-  function void check_timing(macl_sig_event_t got, longint beat_edge, bit first_of_beat,
+  function void check_timing(port_event_t got, longint beat_edge, bit first_of_beat,
                              longint present_edge, longint handover_edge);
     longint      due;
     int unsigned latency;
@@ -352,7 +425,7 @@ class macl_sig_scoreboard;
                 checked,
                 latency,
                 SPEC_LATENCY,
-                event_str(
+                text(
                     got
                 )
                 ));
@@ -368,15 +441,17 @@ class macl_sig_scoreboard;
     last_handover = handover_edge;
   endfunction
 
-  function void event_out(macl_sig_event_t got, longint present_edge, longint handover_edge);
-    expected_t x;
+  function void event_out(logic [85:0] pins, longint present_edge, longint handover_edge);
+    expected_t   x;
+    port_event_t got;
 
+    got = decode(pins);
     if (loose) begin
       loose_event(got, present_edge, handover_edge);
       return;
     end
     if (exp_q.size() == 0) begin
-      error($sformatf("extra event at edge %0d: %s", handover_edge, event_str(got)));
+      error($sformatf("extra event at edge %0d: %s", handover_edge, text(got)));
       last_handover = handover_edge;
       return;
     end
@@ -387,11 +462,11 @@ class macl_sig_scoreboard;
             "event %0d at edge %0d\n  got      %s (%h)\n  expected %s (%h)",
             checked,
             handover_edge,
-            event_str(
+            text(
                 got
             ),
             got,
-            event_str(
+            text(
                 x.evt
             ),
             x.evt

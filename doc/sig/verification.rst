@@ -14,7 +14,7 @@ reference model over DPI, written from the interface specification. The
 model is a direct search: for each packet, each end offset and each loaded
 signature in class order, it compares the bytes. Every event is compared in
 order with the model's on all fields, and the test fails on a missing or
-extra event, on a wrong register response, on an assertion or on the cycle
+extra event, on a wrong register response, on an assertion or on a
 watchdog. A register predictor computes each AXI response from the order of
 checks of the interface specification (Section 10.2).
 
@@ -24,6 +24,14 @@ module ``tb_sig`` holds the clock, reset, design, port checkers, the tasks
 that the tests share and the dispatcher. The tests themselves are grouped by
 subject in the files of ``dv/sig/tb/tests`` (traffic, framing and limits,
 registers, races, reset, targets and soak), which ``tb_sig`` includes.
+
+Two watchdogs end a test that hangs. The first fails any test that reaches
+3,000,000 cycles (``+WATCHDOG=<cycles>`` sets another limit). The second
+fails a test once neither a payload beat is accepted nor an event is handed
+over for 20,000 cycles while events are expected, or while beats wait with
+the matcher enabled. The longest such stretch in a passing test is 359 cycles
+(``soak:202``, under heavy event backpressure), and every test reports its own
+longest stretch in its log.
 
 The signature sets and the tables are built in C on fixed seeds, and every
 class is built with a nonzero seed chosen by the test. The table

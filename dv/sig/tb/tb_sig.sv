@@ -190,6 +190,47 @@ module tb_sig;
   end
 
   // --------------------------------------------------------------------------
+  // Progress watchdog
+  // --------------------------------------------------------------------------
+  // Fails a test once neither a beat nor an event has moved for STALL_LIMIT
+  // cycles while events are expected or beats wait with the matcher enabled.
+  // Passing tests stall for at most a few hundred cycles (soak under heavy
+  // event backpressure), so the limit leaves a wide margin.
+  localparam longint STALL_LIMIT = 20000;
+
+  longint stall_cycles;
+  longint stall_longest;
+  longint stall_longest_edge;
+
+  task automatic progress_watch();
+    longint beats;
+    int     events;
+    bit     waiting;
+
+    forever begin
+      @(posedge clk_i);
+      waiting = sb.outstanding() > 0 || (regs.state == regs.STATE_RUNNING && !drv.idle());
+      if (in_reset || tb_if.rst_ni !== 1'b1 || !waiting || drv.beats_accepted != beats ||
+          sb.checked != events)
+        stall_cycles = 0;
+      else stall_cycles++;
+      beats  = drv.beats_accepted;
+      events = sb.checked;
+      if (stall_cycles > stall_longest) begin
+        stall_longest      = stall_cycles;
+        stall_longest_edge = longint'(tb_if.cycle);
+      end
+      if (stall_cycles == STALL_LIMIT)
+        fail($sformatf(
+             "stalled: no beat accepted and no event handed over for %0d cycles, %0d packets waiting, %0d events missing",
+             STALL_LIMIT,
+             drv.q.size() + (drv.cur != null),
+             sb.outstanding()
+             ));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
   // Asserted a few time units after a rising edge, released between edges,
@@ -234,6 +275,7 @@ module tb_sig;
       drv.run();
       mon.run();
       error_limit();
+      progress_watch();
     join_none
     repeat (4) @(posedge clk_i);
     #4 tb_if.rst_ni = 1'b1;
@@ -286,6 +328,8 @@ module tb_sig;
     sb.report(test_name);
     $display("[%s] %0d beats accepted, %0d register accesses, %0d cycles simulated", test_name,
              drv.beats_accepted, axi.accesses, tb_if.cycle);
+    $display("[%s] longest stall with work outstanding %0d cycles, ending at edge %0d (limit %0d)",
+             test_name, stall_longest, stall_longest_edge, STALL_LIMIT);
     if (sb.outstanding() > 0) fail($sformatf("%0d expected events missing", sb.outstanding()));
     if (errors() > 0) fail($sformatf("%0d errors", errors()));
     if (sb.checked == 0) fail("no event checked");

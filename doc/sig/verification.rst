@@ -329,7 +329,11 @@ with the interrupt, and the counters are proved bounded, at depths 10 to 14
 from reset. "Signature Matcher Formal Proofs of the Register Block" gives the
 assumptions, the depths, the mutated netlists that the proofs caught, the
 limits and the wording that the proofs propose where the specification is
-open.
+open. The checker of these proofs, with its reference model, is bound into
+the register block of the top-level bench, so its properties run as
+concurrent SVA in every top-level test, and the assumptions of the proofs on
+the master, the stopped state, the events and the table units are checked
+there as assertions.
 
 5 Mutants
 =========

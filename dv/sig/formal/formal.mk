@@ -8,8 +8,12 @@
 FORMAL_SBY  += $(sort $(shell find dv/sig/formal -name '*.sby' ! -name config.sby))
 FORMAL_DIRS += dv/sig/formal dv/sig/formal/lookup dv/sig/formal/csr
 
-# Checker for the signature matcher top-level bench, bound into macl_sig_top
-SIG_BIND_SRCS := dv/sig/formal/macl_sig_flow_sva.sv dv/sig/formal/macl_sig_flow_bind.sv
+# Checkers for the signature matcher top-level bench, bound into macl_sig_top
+# and macl_sig_csr
+SIG_BIND_SRCS := dv/sig/formal/macl_sig_flow_sva.sv dv/sig/formal/macl_sig_flow_bind.sv \
+                 dv/sig/formal/csr/macl_sig_csr_ref_pkg.sv dv/sig/formal/csr/macl_sig_csr_model.sv \
+                 dv/sig/formal/csr/macl_sig_csr_sva.sv \
+                 dv/sig/formal/csr/macl_sig_csr_bind.sv
 
 # Lookup path checkers, bound into every hash, index and verify unit of a bench
 # that lists them after the package

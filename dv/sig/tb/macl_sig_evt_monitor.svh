@@ -53,6 +53,8 @@ class macl_sig_evt_monitor;
     bit     valid;
     bit     ready;
     longint at_edge;
+    longint due;
+    longint late_edge = -1;
 
     if ($bits(vif.evt_o) != 86)
       error($sformatf("evt_o is %0d bits wide, not 86", $bits(vif.evt_o)));
@@ -84,6 +86,14 @@ class macl_sig_evt_monitor;
       end else if (presented && vif.rst_ni === 1'b1) begin
         error($sformatf("evt_valid_o dropped without a handshake, edge %0d", at_edge));
         presented = 0;
+      end
+
+      // due events back to back while the port is free
+      due = sb.due_edge();
+      if (!valid && vif.rst_ni === 1'b1 && due >= 0 && due <= at_edge && due != late_edge) begin
+        late_edge = due;
+        error($sformatf("event due at edge %0d not presented at edge %0d, port free", due, at_edge
+              ));
       end
 
       @(posedge vif.clk_i);

@@ -180,6 +180,17 @@ class macl_sig_scoreboard;
     return loose ? loose_ends : exp_q.size();
   endfunction
 
+  // Edge by which the next event must be presented once the port is free,
+  // or -1 when none is due yet. Without a prediction only end events are
+  // known to be due.
+  function longint due_edge();
+    if (!loose) return exp_q.size() > 0 ? exp_q[0].beat_edge + SPEC_LATENCY : -1;
+    foreach (loose_q[i]) begin
+      if (loose_q[i].last) return loose_q[i].beat_edge + SPEC_LATENCY;
+    end
+    return -1;
+  endfunction
+
   // Kadane over (events - 1) of each beat
   function void close_beat();
     if (beat_open && excess_track) begin

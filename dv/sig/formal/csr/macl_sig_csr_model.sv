@@ -3,6 +3,8 @@
 // Reference register model of the register block checker
 // ============================================================================
 
+`include "macl_assert.svh"
+
 module macl_sig_csr_model
   import macl_sig_pkg::*;
   import macl_sig_csr_ref_pkg::*;
@@ -54,6 +56,8 @@ module macl_sig_csr_model
   localparam capacity_t Capacity = {
     AXI_DATA_W'(Class2Capacity), AXI_DATA_W'(Class1Capacity), AXI_DATA_W'(Class0Capacity)
   };
+
+  `MACL_ASSERT_STATIC(g_stall_width, ResponseBound < 2 ** STALL_W)
 
   // ==========================================================================
   // Requests

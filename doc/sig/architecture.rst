@@ -80,10 +80,11 @@ unit sees its inputs of one beat in the same cycle.
    =========  =======  ==================================================================
    Front end  I0, I1   Beat registered at the handshake. Window of 39 bytes, valid length
                        and key valid per lane, framing check, offsets and context
-   Hash       H1-H3    CRC XOR trees, seed and tower-field inverse, then the output map,
-                       MixColumns and the second S-box layer
-   Index      P0-P2,   Bucket address, pilot read, pilot data register, v = f1 + d0 f2 +
-              M1, M2   256 d1, index = (v n) >> 16
+   Hash       H1-H3    Window bytes and seeds registered, CRC XOR trees, seed and
+                       tower-field inverse, then the output map, MixColumns and the
+                       second S-box layer
+   Index      P0, P1,  Bucket address, pilot read, product d0 f2, then v = f1 + d0 f2 +
+              M0-M2    256 d1 and index = (v n) >> 16
    Verify     E0, E1,  Entry address, entry read, byte compare under the length mask,
               C1, C2   length check and hit
    Events     R, O     Record written (or credit returned), first event presented

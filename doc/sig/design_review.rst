@@ -75,9 +75,9 @@ names are bench:test:seed as registered in the make fragments.
                                                                      to the new lines with the same faults.
    9   At one beat per cycle with the event port ready, a  None      None needed. The slack of 16 in the interface       sig_events:throughput:7 and :8 (largest
        run whose events exceed its beats by exactly 16               specification is exact.                             backlog exactly 16, no stall),
-       was worked through the credit loop. At the worst                                                                  sig_events:overslack:9, sig:slack_burst:129.
-       edge 14 beats lie between I0 and C2 and 17 records
-       hold events not yet sent, which leaves one of the
+       was worked through the credit loop. At the worst                                                                  sig:exact_slack:153 (excess exactly 16 over
+       edge 14 beats lie between I0 and C2 and 17 records                                                                runs at the top level, no stall),
+       hold events not yet sent, which leaves one of the                                                                 sig_events:overslack:9, sig:slack_burst:129.
        32 credits, so intake never stalls. A run with one
        event more can stall it.
    10  A COUNT write followed by ENABLE. The index unit    None      None needed.                                        sig_index:counts:4, sig:disable_reload:116;

@@ -207,9 +207,9 @@ yields is presented (``evt_valid_o`` high) in cycle t + 16, when no earlier
 event is still waiting at the port in that cycle. When one is, the first
 event of the beat follows in the next cycle that the port is free. Each
 further event of the same beat follows in the next cycle that the port is
-free. The figure is 16
-cycles for every signature set and every count, and backpressure on the event
-port never changes it for a beat whose events find the port free.
+free. The figure is 16 cycles for every signature set and every count, and
+backpressure on the event port never changes it for a beat whose events find
+the port free.
 
 5.5 Throughput
 --------------
@@ -380,12 +380,11 @@ TBL_CMD must strobe all four bytes. Reads of unused bits return 0.
 
 The block serves one AXI request at a time, and answers each within 8
 cycles of taking it, not counting cycles in which a response waits for the
-master. When a read and a write are both
-waiting, the write is served first. A write is waiting once both its address
-and its data have been taken, and a read that arrives while only one of them
-has been taken is served first. The B response of a write comes only
-after its effect is complete, so a read or a command issued after the B
-response sees it. In particular, after the B response of a TBL_CMD read the
+master. When a read and a write are both waiting, the write is served first.
+A write is waiting once both its address and its data have been taken, and a
+read that arrives while only one of them has been taken is served first. The
+B response of a write comes only after its effect is complete, so a read or a
+command issued after the B response sees it. In particular, after the B response of a TBL_CMD read the
 readback registers hold the new data, and after the B response of a TBL_CMD
 write every copy holds the new word. A write takes effect at the clock edge
 that presents its B response. A read returns the value that the register
@@ -449,7 +448,8 @@ readback registers read 0 after reset until the first table read.
 ERR_STATUS bits stay set until software writes 1 to them. An error in the
 cycle of a write that clears its bit leaves the bit set. ``irq_o`` is high
 in the cycle after any bit is set in both ERR_STATUS and IRQ_ENABLE, and low
-in the cycle after none is.
+in the cycle after none is. The bits are listed below, and IRQ_ENABLE uses
+the same positions.
 
 === ============ ==============================================================
 Bit Name         Set when

@@ -384,11 +384,12 @@ master. When a read and a write are both waiting, the write is served first.
 A write is waiting once both its address and its data have been taken, and a
 read that arrives while only one of them has been taken is served first. The
 B response of a write comes only after its effect is complete, so a read or a
-command issued after the B response sees it. In particular, after the B response of a TBL_CMD read the
-readback registers hold the new data, and after the B response of a TBL_CMD
-write every copy holds the new word. A write takes effect at the clock edge
-that presents its B response. A read returns the value that the register
-held in one cycle between its address handshake and its R response.
+command issued after the B response sees it. In particular, after the B
+response of a TBL_CMD read the readback registers hold the new data, and
+after the B response of a TBL_CMD write every copy holds the new word. A
+write takes effect at the clock edge that presents its B response. A read
+returns the value that the register held in one cycle between its address
+handshake and its R response.
 
 A refused access returns SLVERR, writes nothing, returns 0 as read data, and
 sets one bit of ERR_STATUS. The checks are made in the order of the table in

@@ -3,7 +3,7 @@
 # Unit bench of the signature front end
 # ============================================================================
 
-FRONTEND_TB := dv/sig/unit/frontend/tb_sig_frontend_harness.sv \
+FRONTEND_TB := $(SIG_UNIT_COMMON) dv/sig/unit/frontend/tb_sig_frontend_harness.sv \
                dv/sig/unit/frontend/tb_sig_frontend.sv
 
 # Shipped width with 32 credits, formal width with 4

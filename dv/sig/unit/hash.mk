@@ -3,8 +3,8 @@
 # Unit bench of the signature hash against the C reference
 # ============================================================================
 
-HASH_TB   := dv/sig/unit/hash/tb_sig_hash_harness.sv dv/sig/unit/hash/tb_sig_sbox_check.sv \
-             dv/sig/unit/hash/tb_sig_hash.sv
+HASH_TB   := $(SIG_UNIT_COMMON) dv/sig/unit/hash/tb_sig_hash_harness.sv \
+             dv/sig/unit/hash/tb_sig_sbox_check.sv dv/sig/unit/hash/tb_sig_hash.sv
 HASH_REF  := dv/sig/unit/hash/macl_sig_hash_ref.c
 
 # Shipped and formal beat widths in one bench

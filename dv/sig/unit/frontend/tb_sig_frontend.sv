@@ -8,14 +8,23 @@ module tb_sig_frontend;
   localparam int unsigned Harnesses = 2;
   localparam int unsigned BeatWidths[Harnesses] = '{8, 2};
   localparam int unsigned Depths[Harnesses] = '{32, 4};
-  localparam int unsigned WatchdogCycles = 1_000_000;
+  localparam int unsigned MinChecks[Harnesses] = '{1, 1};
 
-  logic                 clk = 1'b0;
-  logic [Harnesses-1:0] done;
-  int                   errors     [Harnesses];
-  int                   checks     [Harnesses];
+  logic                        clk;
+  logic        [Harnesses-1:0] done;
+  int unsigned                 errors[Harnesses];
+  int unsigned                 checks[Harnesses];
 
-  always #5 clk = ~clk;
+  tb_sig_unit_verdict #(
+      .Results       (Harnesses),
+      .WatchdogCycles(1_000_000)
+  ) u_verdict (
+      .clk_o       (clk),
+      .done_i      (done),
+      .errors_i    (errors),
+      .checks_i    (checks),
+      .min_checks_i(MinChecks)
+  );
 
   for (genvar i = 0; i < Harnesses; i++) begin : g_harness
     tb_sig_frontend_harness #(
@@ -27,47 +36,6 @@ module tb_sig_frontend;
         .errors_o(errors[i]),
         .checks_o(checks[i])
     );
-  end
-
-  // --------------------------------------------------------------------------
-  // Verdict and watchdog
-  // --------------------------------------------------------------------------
-  int unsigned cycles = 0;
-
-  always @(posedge clk) begin
-    cycles = cycles + 1;
-    if (cycles > WatchdogCycles) begin
-      $display("TEST FAILED: watchdog after %0d cycles", WatchdogCycles);
-      $fatal(1, "watchdog");
-    end
-  end
-
-  initial begin
-    string test;
-    int    total;
-    int    checked;
-
-    if (!$value$plusargs("TEST=%s", test)) test = "";
-    wait (&done === 1'b1);
-    @(posedge clk);
-
-    total   = 0;
-    checked = 0;
-    foreach (errors[i]) begin
-      total += errors[i];
-      $display("%0d-byte beats: %0d beats checked, %0d errors", BeatWidths[i], checks[i],
-               errors[i]);
-      if (checks[i] == 0) begin
-        total++;
-        $display("ERROR %0d-byte beats: no beat checked", BeatWidths[i]);
-      end
-    end
-    if (total != 0) begin
-      $display("TEST FAILED: %0d errors in test %s", total, test);
-      $fatal(1, "mismatches");
-    end
-    $display("TEST PASSED");
-    $finish;
   end
 
 endmodule

@@ -8,10 +8,10 @@ module tb_sig_hash_harness
 #(
     parameter int unsigned BeatBytes = 8
 ) (
-    input  logic clk_i,
-    output logic done_o,
-    output int   errors_o,
-    output int   checks_o
+    input  logic        clk_i,
+    output logic        done_o,
+    output int unsigned errors_o,
+    output int unsigned checks_o
 );
 
   localparam int unsigned WindowBytes = HIST_BYTES + BeatBytes;

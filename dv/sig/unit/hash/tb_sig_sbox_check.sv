@@ -4,10 +4,10 @@
 // ============================================================================
 
 module tb_sig_sbox_check (
-    input  logic clk_i,
-    output logic done_o,
-    output int   errors_o,
-    output int   checks_o
+    input  logic        clk_i,
+    output logic        done_o,
+    output int unsigned errors_o,
+    output int unsigned checks_o
 );
 
   import "DPI-C" function int macl_sig_sbox_ref(input int value);

@@ -65,14 +65,6 @@ module tb_sig_index_harness
   // --------------------------------------------------------------------------
   // Reference of the index computation
   // --------------------------------------------------------------------------
-  function automatic int unsigned capacity(int unsigned cls);
-    case (cls)
-      0:       return Class0Capacity;
-      1:       return Class1Capacity;
-      default: return Class2Capacity;
-    endcase
-  endfunction
-
   function automatic int unsigned buckets(int unsigned cls);
     return capacity(cls) / 4;
   endfunction
@@ -98,33 +90,13 @@ module tb_sig_index_harness
   // --------------------------------------------------------------------------
   // Bench state
   // --------------------------------------------------------------------------
-  logic        [PILOT_W-1:0] pilots       [NUM_CLASSES] [];
-  bit                        written      [NUM_CLASSES] [];
-  int unsigned               counts       [NUM_CLASSES];
-  expect_t                   expected_q   [          $];
-  int unsigned               errors;
-  int unsigned               checks;
-  int unsigned               lookups;
-  int unsigned               done_seen;
-  int unsigned               max_reported;
+  logic        [PILOT_W-1:0] pilots     [NUM_CLASSES] [];
+  bit                        written    [NUM_CLASSES] [];
+  int unsigned               counts     [NUM_CLASSES];
+  expect_t                   expected_q [          $];
+  logic        [PILOT_W-1:0] pilot_read;
 
-  assign errors_o = errors;
-  assign checks_o = checks;
-
-  task automatic error(input string text);
-    errors++;
-    if (max_reported < 20) begin
-      max_reported++;
-      $display("ERROR %s: %s (%0t)", Label, text, $time);
-    end
-  endtask
-
-  // Done pulses, counted at every edge
-  always @(posedge clk_i) begin
-    if (rst_ni && table_done === 1'b1) begin
-      done_seen++;
-    end
-  end
+  `include "tb_sig_lookup_bench.svh"
 
   // --------------------------------------------------------------------------
   // Cycle: check the outputs, then apply the next inputs
@@ -184,41 +156,16 @@ module tb_sig_index_harness
     table_req = '0;
   endtask
 
-  task automatic idle(input int unsigned cycles);
-    idle_inputs();
-    repeat (cycles) cycle();
-  endtask
-
-  // --------------------------------------------------------------------------
-  // Reset
-  // --------------------------------------------------------------------------
-  // The pipeline empties in reset, so the expectations restart from idle.
-  task automatic apply_reset(input int unsigned cycles);
-    @(negedge clk_i);
-    rst_ni = 1'b0;
-    idle_inputs();
-    expected_q.delete();
-    repeat (cycles) cycle();
-    @(negedge clk_i);
-    rst_ni = 1'b1;
-    repeat (Latency - 1) expected_q.push_back('0);
-  endtask
-
   // --------------------------------------------------------------------------
   // Table port
   // --------------------------------------------------------------------------
-  task automatic table_op(input bit write, input int unsigned cls, input int unsigned bucket,
-                          input logic [PILOT_W-1:0] pilot, output logic [PILOT_W-1:0] rdata);
-    int unsigned done_before;
-    int unsigned waited;
-    idle_inputs();
-    table_req.valid = 1'b1;
-    table_req.write = write;
-    table_req.table_sel = SIG_TABLE_PILOT;
-    table_req.cls = CLASS_W'(cls);
-    table_req.index = INDEX_W'(bucket);
-    table_req.pilot = pilot;
-    table_req.entry = {
+  function automatic void capture_read();
+    pilot_read = pilot_rdata;
+  endfunction
+
+  // Entry bits are ignored by the index unit
+  function automatic macl_sig_entry_t random_entry_bits();
+    return {
       $urandom,
       $urandom,
       $urandom,
@@ -230,62 +177,48 @@ module tb_sig_index_harness
       $urandom,
       $urandom
     };
-    done_before = done_seen;
-    cycle();
-    idle_inputs();
-    waited = 0;
-    rdata  = 'x;
-    while (done_seen == done_before && waited < DoneWait) begin
-      cycle();
-      waited++;
-      if (done_seen != done_before) rdata = pilot_rdata;
-    end
-    checks++;
-    if (done_seen == done_before) begin
-      error($sformatf("no table done for class %0d bucket %0d", cls, bucket));
-    end
+  endfunction
+
+  task automatic table_op(input bit write, input int unsigned cls, input int unsigned bucket,
+                          input logic [PILOT_W-1:0] pilot);
+    macl_sig_table_req_t request = '0;
+    request.valid     = 1'b1;
+    request.write     = write;
+    request.table_sel = SIG_TABLE_PILOT;
+    request.cls       = CLASS_W'(cls);
+    request.index     = INDEX_W'(bucket);
+    request.pilot     = pilot;
+    request.entry     = random_entry_bits();
+    table_access(request, $sformatf("class %0d bucket %0d", cls, bucket));
     if (write) begin
       pilots[cls][bucket]  = pilot;
       written[cls][bucket] = 1'b1;
     end
-    // One pulse only
-    repeat ($urandom_range(2)) cycle();
-    checks++;
-    if (done_seen != done_before + 1)
-      error($sformatf("%0d done pulses for one request", done_seen - done_before));
   endtask
 
   task automatic write_pilot(input int unsigned cls, input int unsigned bucket,
                              input logic [PILOT_W-1:0] pilot);
-    logic [PILOT_W-1:0] unused;
-    table_op(1'b1, cls, bucket, pilot, unused);
+    table_op(1'b1, cls, bucket, pilot);
   endtask
 
   task automatic read_pilot(input int unsigned cls, input int unsigned bucket);
-    logic [PILOT_W-1:0] rdata;
-    table_op(1'b0, cls, bucket, $urandom, rdata);
+    pilot_read = 'x;
+    table_op(1'b0, cls, bucket, $urandom);
     checks++;
-    if (rdata !== pilots[cls][bucket]) begin
+    if (pilot_read !== pilots[cls][bucket]) begin
       error($sformatf(
-            "readback class %0d bucket %0d: %h expected %h", cls, bucket, rdata, pilots[cls][bucket]
+            "readback class %0d bucket %0d: %h expected %h",
+            cls,
+            bucket,
+            pilot_read,
+            pilots[cls][bucket]
             ));
     end
   endtask
 
-  // Entry requests belong to the verify unit and must raise no done here
+  // Entry requests belong to the verify unit
   task automatic foreign_request();
-    int unsigned done_before = done_seen;
-    idle_inputs();
-    table_req.valid     = 1'b1;
-    table_req.write     = $urandom_range(1);
-    table_req.table_sel = SIG_TABLE_ENTRY;
-    table_req.cls       = CLASS_W'($urandom_range(NUM_CLASSES - 1));
-    table_req.index     = INDEX_W'($urandom_range(3));
-    table_req.pilot     = $urandom;
-    cycle();
-    idle(DoneWait);
-    checks++;
-    if (done_seen != done_before) error("done for an entry-table request");
+    other_table_request(SIG_TABLE_ENTRY, 4);
   endtask
 
   function automatic logic [PILOT_W-1:0] random_pilot();
@@ -457,30 +390,20 @@ module tb_sig_index_harness
     end
   endtask
 
+  // First access after a reset, a read or a write
+  task automatic access_after_reset(input bit read);
+    if (read) begin
+      read_pilot(0, $urandom_range(buckets(0) - 1));
+    end else begin
+      write_pilot(1, $urandom_range(buckets(1) - 1), random_pilot());
+    end
+  endtask
+
   // Reset in mid-traffic, then a table access and traffic right after it
   task automatic test_reset();
     load_all();
     set_counts(capacity(0), pick_count(1, 4), pick_count(2, 4));
-    for (int unsigned round = 0; round < 4; round++) begin
-      fork
-        traffic(300, 60);
-        begin
-          repeat ($urandom_range(250, 20)) @(negedge clk_i);
-          #1 rst_ni = 1'b0;
-          expected_q.delete();
-        end
-      join_any
-      disable fork;
-      key_valid = '0;
-      apply_reset($urandom_range(3, 1));
-      // first cycle after reset: table access, then lookups on the kept tables
-      if (round % 2 == 0) begin
-        read_pilot(0, $urandom_range(buckets(0) - 1));
-      end else begin
-        write_pilot(1, $urandom_range(buckets(1) - 1), random_pilot());
-      end
-      traffic(100, 50);
-    end
+    reset_rounds();
   endtask
 
   // --------------------------------------------------------------------------
@@ -488,16 +411,9 @@ module tb_sig_index_harness
   // --------------------------------------------------------------------------
   initial begin
     string test_name;
-    done_o       = 1'b0;
-    errors       = 0;
-    checks       = 0;
-    lookups      = 0;
-    done_seen    = 0;
-    max_reported = 0;
-    rst_ni       = 1'b0;
-    count        = '0;
-    hash         = '0;
-    idle_inputs();
+    start_bench();
+    count = '0;
+    hash  = '0;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       pilots[c]  = new[buckets(c)];
       written[c] = new[buckets(c)];
@@ -505,10 +421,7 @@ module tb_sig_index_harness
     end
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
 
-    repeat (3) @(negedge clk_i);
-    rst_ni = 1'b1;
-    repeat (Latency - 1) expected_q.push_back('0);
-    idle(2);
+    leave_first_reset();
 
     case (test_name)
       "spec_vector": test_spec_vector();

@@ -74,14 +74,6 @@ module tb_sig_verify_harness
   // --------------------------------------------------------------------------
   // Classes
   // --------------------------------------------------------------------------
-  function automatic int unsigned capacity(int unsigned cls);
-    case (cls)
-      0:       return Class0Capacity;
-      1:       return Class1Capacity;
-      default: return Class2Capacity;
-    endcase
-  endfunction
-
   function automatic int unsigned key_len(int unsigned cls);
     return (cls == 0) ? 4 : (cls == 1) ? 8 : 16;
   endfunction
@@ -93,32 +85,13 @@ module tb_sig_verify_harness
   // --------------------------------------------------------------------------
   // Bench state
   // --------------------------------------------------------------------------
-  entry_t      entries      [NUM_CLASSES] [];
-  bit          written      [NUM_CLASSES] [];
-  expect_t     expected_q   [          $];
-  int unsigned errors;
-  int unsigned checks;
-  int unsigned lookups;
-  int unsigned hits;
-  int unsigned done_seen;
-  int unsigned max_reported;
+  entry_t          entries    [NUM_CLASSES] [];
+  bit              written    [NUM_CLASSES] [];
+  expect_t         expected_q [          $];
+  int unsigned     hits;
+  macl_sig_entry_t entry_read;
 
-  assign errors_o = errors;
-  assign checks_o = checks;
-
-  task automatic error(input string text);
-    errors++;
-    if (max_reported < 20) begin
-      max_reported++;
-      $display("ERROR %s: %s (%0t)", Label, text, $time);
-    end
-  endtask
-
-  always @(posedge clk_i) begin
-    if (rst_ni && table_done === 1'b1) begin
-      done_seen++;
-    end
-  end
+  `include "tb_sig_lookup_bench.svh"
 
   // --------------------------------------------------------------------------
   // Reference compare
@@ -191,60 +164,29 @@ module tb_sig_verify_harness
     table_req    = '0;
   endtask
 
-  task automatic idle(input int unsigned cycles);
-    idle_inputs();
-    repeat (cycles) cycle();
-  endtask
-
-  task automatic apply_reset(input int unsigned cycles);
-    @(negedge clk_i);
-    rst_ni = 1'b0;
-    idle_inputs();
-    expected_q.delete();
-    repeat (cycles) cycle();
-    @(negedge clk_i);
-    rst_ni = 1'b1;
-    repeat (Latency - 1) expected_q.push_back('0);
-  endtask
-
   // --------------------------------------------------------------------------
   // Table port
   // --------------------------------------------------------------------------
+  function automatic void capture_read();
+    entry_read = entry_rdata;
+  endfunction
+
   task automatic table_op(input bit write, input int unsigned cls, input int unsigned idx,
-                          input entry_t e, output macl_sig_entry_t rdata);
-    int unsigned done_before;
-    int unsigned waited;
-    idle_inputs();
-    table_req.valid     = 1'b1;
-    table_req.write     = write;
-    table_req.table_sel = SIG_TABLE_ENTRY;
-    table_req.cls       = CLASS_W'(cls);
-    table_req.index     = INDEX_W'(idx);
-    table_req.pilot     = $urandom;
-    for (int unsigned i = 0; i < SIG_MAX_BYTES; i++) table_req.entry.bytes[i] = e.bytes[i];
-    table_req.entry.length = SIG_LEN_W'(e.length);
-    table_req.entry.id     = e.id;
-    done_before            = done_seen;
-    cycle();
-    idle_inputs();
-    waited = 0;
-    rdata  = 'x;
-    while (done_seen == done_before && waited < DoneWait) begin
-      cycle();
-      waited++;
-      if (done_seen != done_before) rdata = entry_rdata;
-    end
-    checks++;
-    if (done_seen == done_before)
-      error($sformatf("no table done for class %0d entry %0d", cls, idx));
+                          input entry_t e);
+    macl_sig_table_req_t request = '0;
+    request.valid     = 1'b1;
+    request.write     = write;
+    request.table_sel = SIG_TABLE_ENTRY;
+    request.cls       = CLASS_W'(cls);
+    request.index     = INDEX_W'(idx);
+    request.pilot     = $urandom;
+    for (int unsigned i = 0; i < SIG_MAX_BYTES; i++) request.entry.bytes[i] = e.bytes[i];
+    request.entry.length = SIG_LEN_W'(e.length);
+    request.entry.id     = e.id;
+    table_access(request, $sformatf("class %0d entry %0d", cls, idx));
     if (write) begin
       entries[cls][idx] = e;
       written[cls][idx] = 1'b1;
-    end
-    repeat ($urandom_range(2)) cycle();
-    checks++;
-    if (done_seen != done_before + 1) begin
-      error($sformatf("%0d done pulses for one request", done_seen - done_before));
     end
   endtask
 
@@ -258,57 +200,45 @@ module tb_sig_verify_harness
   endfunction
 
   task automatic write_entry(input int unsigned cls, input int unsigned idx, input entry_t e);
-    macl_sig_entry_t unused;
-    table_op(1'b1, cls, idx, e, unused);
+    table_op(1'b1, cls, idx, e);
   endtask
 
   task automatic read_entry(input int unsigned cls, input int unsigned idx);
-    macl_sig_entry_t rdata;
-    entry_t          e;
+    entry_t e;
     e = random_entry(cls);
-    table_op(1'b0, cls, idx, e, rdata);
+    entry_read = 'x;
+    table_op(1'b0, cls, idx, e);
     e = entries[cls][idx];
     checks++;
     for (int unsigned i = 0; i < SIG_MAX_BYTES; i++) begin
       logic [7:0] want = (i < max_len(cls)) ? e.bytes[i] : 8'h00;
-      if (rdata.bytes[i] !== want) begin
+      if (entry_read.bytes[i] !== want) begin
         error($sformatf(
               "readback class %0d entry %0d byte %0d: %h expected %h",
               cls,
               idx,
               i,
-              rdata.bytes[i],
+              entry_read.bytes[i],
               want
               ));
       end
     end
-    if (rdata.length !== SIG_LEN_W'(e.length) || rdata.id !== e.id) begin
+    if (entry_read.length !== SIG_LEN_W'(e.length) || entry_read.id !== e.id) begin
       error($sformatf(
             "readback class %0d entry %0d: length %0d id %h expected %0d %h",
             cls,
             idx,
-            rdata.length,
-            rdata.id,
+            entry_read.length,
+            entry_read.id,
             e.length,
             e.id
             ));
     end
   endtask
 
-  // Pilot requests belong to the index unit and must raise no done here
+  // Pilot requests belong to the index unit
   task automatic foreign_request();
-    int unsigned done_before = done_seen;
-    idle_inputs();
-    table_req.valid     = 1'b1;
-    table_req.write     = $urandom_range(1);
-    table_req.table_sel = SIG_TABLE_PILOT;
-    table_req.cls       = CLASS_W'($urandom_range(NUM_CLASSES - 1));
-    table_req.index     = '0;
-    table_req.pilot     = $urandom;
-    cycle();
-    idle(DoneWait);
-    checks++;
-    if (done_seen != done_before) error("done for a pilot-table request");
+    other_table_request(SIG_TABLE_PILOT, 1);
   endtask
 
   task automatic load_all();
@@ -444,27 +374,18 @@ module tb_sig_verify_harness
     traffic(50, 50);
   endtask
 
+  // First access after a reset, a read or a write
+  task automatic access_after_reset(input bit read);
+    if (read) begin
+      read_entry(2, $urandom_range(capacity(2) - 1));
+    end else begin
+      write_entry(0, $urandom_range(capacity(0) - 1), random_entry(0));
+    end
+  endtask
+
   task automatic test_reset();
     load_all();
-    for (int unsigned round = 0; round < 4; round++) begin
-      fork
-        traffic(300, 60);
-        begin
-          repeat ($urandom_range(250, 20)) @(negedge clk_i);
-          #1 rst_ni = 1'b0;
-          expected_q.delete();
-        end
-      join_any
-      disable fork;
-      lookup_valid = '0;
-      apply_reset($urandom_range(3, 1));
-      if (round % 2 == 0) begin
-        read_entry(2, $urandom_range(capacity(2) - 1));
-      end else begin
-        write_entry(0, $urandom_range(capacity(0) - 1), random_entry(0));
-      end
-      traffic(100, 50);
-    end
+    reset_rounds();
   endtask
 
   // --------------------------------------------------------------------------
@@ -472,28 +393,18 @@ module tb_sig_verify_harness
   // --------------------------------------------------------------------------
   initial begin
     string test_name;
-    done_o       = 1'b0;
-    errors       = 0;
-    checks       = 0;
-    lookups      = 0;
-    hits         = 0;
-    done_seen    = 0;
-    max_reported = 0;
-    rst_ni       = 1'b0;
-    window       = '0;
-    avail        = '0;
-    index        = '0;
-    idle_inputs();
+    start_bench();
+    hits   = 0;
+    window = '0;
+    avail  = '0;
+    index  = '0;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       entries[c] = new[capacity(c)];
       written[c] = new[capacity(c)];
     end
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
 
-    repeat (3) @(negedge clk_i);
-    rst_ni = 1'b1;
-    repeat (Latency - 1) expected_q.push_back('0);
-    idle(2);
+    leave_first_reset();
 
     case (test_name)
       "sweep":    test_sweep();

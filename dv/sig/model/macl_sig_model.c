@@ -37,19 +37,6 @@ static int valid_class(int cls) {
 #define FILTER_SIZE 65536
 
 typedef struct {
-  int tag;
-  int is_match;
-  int is_end;
-  int cls;
-  int id;
-  int offset;
-  int length;
-  int count;
-  int framing_err;
-  int oversize;
-} macl_sig_event_t;
-
-typedef struct {
   int beat_bytes;
   int capacity[MACL_SIG_CLASSES];
 

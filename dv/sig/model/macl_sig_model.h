@@ -238,6 +238,20 @@ typedef struct {
   int id;
 } macl_sig_t;
 
+/* One expected event, in the field order of macl_sig_model_pop */
+typedef struct {
+  int tag;
+  int is_match;
+  int is_end;
+  int cls;
+  int id;
+  int offset;
+  int length;
+  int count;
+  int framing_err;
+  int oversize;
+} macl_sig_event_t;
+
 typedef struct {
   int capacity;
   int buckets;

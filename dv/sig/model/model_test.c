@@ -450,27 +450,37 @@ static void feed(const uint8_t *data, long length, int tag, long bad_beat) {
   }
 }
 
+static int pop_event(macl_sig_event_t *e) {
+  return macl_sig_model_pop(&e->tag, &e->is_match, &e->is_end, &e->cls, &e->id, &e->offset,
+                            &e->length, &e->count, &e->framing_err, &e->oversize);
+}
+
+/* Every field of the next event against the expected one */
+static void expect_event(const char *kind, const macl_sig_event_t *want) {
+  macl_sig_event_t got;
+  int found = pop_event(&got);
+  CHECK(found && memcmp(&got, want, sizeof(got)) == 0,
+        "expected %s tag %x class %d id %d offset %d length %d count %d framing %d oversize %d, "
+        "got found %d tag %x match %d end %d class %d id %d offset %d length %d count %d "
+        "framing %d oversize %d",
+        kind, want->tag, want->cls, want->id, want->offset, want->length, want->count,
+        want->framing_err, want->oversize, found, got.tag, got.is_match, got.is_end, got.cls,
+        got.id, got.offset, got.length, got.count, got.framing_err, got.oversize);
+}
+
 static void expect_match(int tag, int cls, int id, int offset) {
-  int f[10];
-  int found = macl_sig_model_pop(&f[0], &f[1], &f[2], &f[3], &f[4], &f[5], &f[6], &f[7], &f[8],
-                                 &f[9]);
-  CHECK(found && f[0] == tag && f[1] == 1 && f[2] == 0 && f[3] == cls && f[4] == id &&
-            f[5] == offset && f[6] == 0 && f[7] == 0 && f[8] == 0 && f[9] == 0,
-        "expected match tag %x class %d id %d offset %d, got found %d tag %x match %d end %d "
-        "class %d id %d offset %d length %d count %d",
-        tag, cls, id, offset, found, f[0], f[1], f[2], f[3], f[4], f[5], f[6], f[7]);
+  macl_sig_event_t want = {.tag = tag, .is_match = 1, .cls = cls, .id = id, .offset = offset};
+  expect_event("match", &want);
 }
 
 static void expect_end(int tag, int length, int count, int framing_err, int oversize) {
-  int f[10];
-  int found = macl_sig_model_pop(&f[0], &f[1], &f[2], &f[3], &f[4], &f[5], &f[6], &f[7], &f[8],
-                                 &f[9]);
-  CHECK(found && f[0] == tag && f[1] == 0 && f[2] == 1 && f[3] == 0 && f[4] == 0 && f[5] == 0 &&
-            f[6] == length && f[7] == count && f[8] == framing_err && f[9] == oversize,
-        "expected end tag %x length %d count %d framing %d oversize %d, got found %d tag %x "
-        "match %d end %d class %d id %d offset %d length %d count %d framing %d oversize %d",
-        tag, length, count, framing_err, oversize, found, f[0], f[1], f[2], f[3], f[4], f[5],
-        f[6], f[7], f[8], f[9]);
+  macl_sig_event_t want = {.tag = tag,
+                           .is_end = 1,
+                           .length = length,
+                           .count = count,
+                           .framing_err = framing_err,
+                           .oversize = oversize};
+  expect_event("end", &want);
 }
 
 static void expect_empty(void) {
@@ -482,6 +492,12 @@ static void put(uint8_t *data, long offset, const char *text) {
 }
 
 static uint8_t packet[70000];
+
+/* Clears the packet buffer to dots and returns the next tag */
+static int blank_packet(void) {
+  memset(packet, '.', sizeof(packet));
+  return tag_counter++;
+}
 
 static void hand_set(int beat_bytes) {
   macl_sig_config(beat_bytes, 1024, 2048, 1024);
@@ -507,18 +523,16 @@ static void test_packets(int direct) {
   macl_sig_model_set_direct(direct);
 
   /* 4-byte signature at offset 3, tag from the first beat */
-  memset(packet, '.', sizeof(packet));
+  tag = blank_packet();
   put(packet, 3, "WXYZ");
-  tag = tag_counter++;
   feed(packet, 16, tag, -1);
   expect_match(tag, 0, 10, 6);
   expect_end(tag, 16, 1, 0, 0);
   expect_empty();
 
   /* Class 0 and 1 suffixes of a class-2 signature, spanning two beats */
-  memset(packet, '.', sizeof(packet));
+  tag = blank_packet();
   put(packet, 2, "0123456789ABCDEF");
-  tag = tag_counter++;
   feed(packet, 20, tag, -1);
   expect_match(tag, 0, 11, 17);
   expect_match(tag, 1, 12, 17);
@@ -527,47 +541,42 @@ static void test_packets(int direct) {
   expect_empty();
 
   /* First possible offsets; last byte of the packet */
-  memset(packet, '.', sizeof(packet));
+  tag = blank_packet();
   put(packet, 0, "qrstuvwxyz-qrstuvwxyz-qrstuvwxyz");
   put(packet, 32, "Hello");
-  tag = tag_counter++;
   feed(packet, 37, tag, -1);
   expect_match(tag, 2, 14, 31);
   expect_match(tag, 0, 18, 36);
   expect_end(tag, 37, 2, 0, 0);
-  memset(packet, '.', sizeof(packet));
+  tag = blank_packet();
   put(packet, 0, "WXYZ");
-  tag = tag_counter++;
   feed(packet, 4, tag, -1);
   expect_match(tag, 0, 10, 3);
   expect_end(tag, 4, 1, 0, 0);
   expect_empty();
 
   /* Near misses: one byte differs at each end, and one byte short */
-  memset(packet, '.', sizeof(packet));
+  tag = blank_packet();
   put(packet, 0, "WXYz Xorld .ello 0123456789ABCDEf");
   put(packet, 40, "1123456789ABCDE");
-  tag = tag_counter++;
   feed(packet, 56, tag, -1);
   expect_end(tag, 56, 0, 0, 0);
   expect_empty();
 
   /* Framing error in beat 1: the match of beat 0 stays, later ones go */
-  memset(packet, '.', sizeof(packet));
+  tag = blank_packet();
   put(packet, 1, "WXYZ");
   put(packet, 9, "WXYZ");
   put(packet, 17, "WXYZ");
-  tag = tag_counter++;
   feed(packet, 24, tag, 1);
   expect_match(tag, 0, 10, 4);
   expect_end(tag, 24, 1, 1, 0);
   expect_empty();
 
   /* Last beat with a gap in its keep: no match in it, length to the highest bit */
-  memset(packet, '.', sizeof(packet));
+  tag = blank_packet();
   put(packet, 0, "WXYZ");
   put(packet, 8, "WXYZ");
-  tag = tag_counter++;
   macl_sig_model_beat(0x2E2E2E2E5A595857ll, 0xFF, 0, tag);
   macl_sig_model_beat(0x2E2E2E2E5A595857ll, 0x2F, 1, tag);
   expect_match(tag, 0, 10, 3);
@@ -597,9 +606,8 @@ static void test_packets(int direct) {
   expect_empty();
 
   /* No match across the packet boundary */
-  memset(packet, '.', sizeof(packet));
+  tag = blank_packet();
   put(packet, 6, "WX");
-  tag = tag_counter++;
   feed(packet, 8, tag, -1);
   memset(packet, '.', sizeof(packet));
   put(packet, 0, "YZ");
@@ -609,10 +617,9 @@ static void test_packets(int direct) {
   expect_empty();
 
   /* 65,536 bytes: matches end at offsets 3 and 65,534, not at 65,535 */
-  memset(packet, '.', sizeof(packet));
+  tag = blank_packet();
   put(packet, 0, "WXYZ");
   put(packet, 65519, "0123456789ABCDEF!");
-  tag = tag_counter++;
   feed(packet, 65536, tag, -1);
   expect_match(tag, 0, 10, 3);
   expect_match(tag, 0, 11, 65534);
@@ -620,19 +627,17 @@ static void test_packets(int direct) {
   expect_match(tag, 2, 13, 65534);
   expect_end(tag, 65535, 4, 0, 1);
   expect_empty();
-  memset(packet, '.', sizeof(packet));
+  tag = blank_packet();
   put(packet, 65526, "WXYZ");
   put(packet, 65530, "Kworld");
-  tag = tag_counter++;
   feed(packet, 65537, tag, -1);
   expect_match(tag, 0, 10, 65529);
   expect_end(tag, 65535, 1, 0, 1);
   expect_empty();
 
   /* 65,535 bytes: the last byte matches, no oversize */
-  memset(packet, '.', sizeof(packet));
+  tag = blank_packet();
   put(packet, 65531, "WXYZ");
-  tag = tag_counter++;
   feed(packet, 65535, tag, -1);
   expect_match(tag, 0, 10, 65534);
   expect_end(tag, 65535, 1, 0, 0);
@@ -672,9 +677,9 @@ static void test_packets(int direct) {
 
 /* Two-byte beats of the formal build */
 static void test_formal_beats(void) {
-  int tag = tag_counter++;
+  int tag;
   hand_set(2);
-  memset(packet, '.', sizeof(packet));
+  tag = blank_packet();
   put(packet, 3, "WXYZ");
   feed(packet, 9, tag, -1);
   expect_match(tag, 0, 10, 6);
@@ -752,11 +757,11 @@ static void test_lookup_path(int kind, uint64_t seed) {
         sig = macl_sig_set_entry(cls, slot);
         if (sig && sig->length <= span &&
             memcmp(packet + end - sig->length + 1, sig->bytes, (size_t)sig->length) == 0) {
-          int f[10];
+          macl_sig_event_t got;
+          pop_event(&got);
           matches++;
-          macl_sig_model_pop(&f[0], &f[1], &f[2], &f[3], &f[4], &f[5], &f[6], &f[7], &f[8],
-                             &f[9]);
-          if (!(f[1] == 1 && f[3] == cls && f[4] == sig->id && f[5] == end && f[0] == tag)) {
+          if (!(got.is_match == 1 && got.cls == cls && got.id == sig->id && got.offset == end &&
+                got.tag == tag)) {
             mismatches++;
           }
         }
@@ -765,8 +770,10 @@ static void test_lookup_path(int kind, uint64_t seed) {
     if (macl_sig_model_pending() != 1) mismatches++;
     expect_end(tag, (int)length, matches, 0, 0);
     total += matches;
-    while (macl_sig_model_pending() > 0) macl_sig_model_pop(&tag, &tag, &tag, &tag, &tag, &tag,
-                                                            &tag, &tag, &tag, &tag);
+    while (macl_sig_model_pending() > 0) {
+      macl_sig_event_t left;
+      pop_event(&left);
+    }
     matches = 0;
   }
   macl_sig_model_set_direct(0);

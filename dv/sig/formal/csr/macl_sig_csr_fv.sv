@@ -18,6 +18,7 @@ module macl_sig_csr_fv
     parameter bit          CheckErrors    = 1'b1,
     parameter bit          CheckCounters  = 1'b1,
     parameter bit          CheckCover     = 1'b0,
+    parameter bit          CheckInduct    = 1'b0,
     // Cycles a waiting request may go without progress
     parameter int unsigned ResponseBound  = 8
 ) (
@@ -271,6 +272,183 @@ module macl_sig_csr_fv
     if (entry_done) begin
       for (int unsigned i = 0; i < SIG_MAX_BYTES; i++) begin
         if (i >= class_max_len(32'(done_req.cls))) assume (entry_rdata_i.bytes[i] == 8'h00);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+  // The block commits a write at the edge that serves it and the model one
+  // cycle later, at the edge of its B response, so in the cycle between the
+  // block holds the model's next registers.
+  if (CheckInduct) begin : g_induct
+    regs_t                   design_regs;
+    regs_t                   model_regs;
+    logic                    b_due;
+    logic  [TABLE_LATENCY:0] table_stage;
+    err_t                    known;
+
+    always_comb begin
+      design_regs            = '0;
+      design_regs.enable     = u_dut.enable_q;
+      design_regs.irq_enable = u_dut.irq_enable_q;
+      design_regs.count      = u_dut.count_q;
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        design_regs.seed[c] = {u_dut.seed_q[2*c+1], u_dut.seed_q[2*c]};
+      end
+      design_regs.stage_bytes  = u_dut.u_table.stage_bytes_q;
+      design_regs.stage_id     = u_dut.u_table.stage_meta_q[META_ID_LSB+:ID_W];
+      design_regs.stage_length = u_dut.u_table.stage_meta_q[META_LENGTH_LSB+:SIG_LEN_W];
+      design_regs.stage_pilot  = u_dut.u_table.stage_pilot_q[PILOT_W-1:0];
+      design_regs.rb_bytes     = u_dut.u_table.rb_bytes_q;
+      design_regs.rb_id        = u_dut.u_table.rb_id_q;
+      design_regs.rb_length    = u_dut.u_table.rb_length_q;
+      design_regs.rb_pilot     = u_dut.u_table.rb_pilot_q;
+    end
+
+    // A B response presented in this cycle for the first time
+    assign b_due       = u_dut.u_axi.bvalid_q && !u_sva.u_model.b_held_q;
+    assign model_regs  = b_due ? u_sva.u_model.regs_new : u_sva.u_model.regs_q;
+    assign table_stage = {pilot_pipe_q | entry_pipe_q, u_dut.u_table.table_valid_q};
+    assign known       = ~(u_sva.u_model.unsure_q & u_sva.u_model.unsure_served);
+
+    // Port slots and responses
+    always_comb begin
+      if (rst_ni) begin
+        assert (up_q == u_sva.u_model.up_q && up_q == u_dut.u_axi.port_open_q);
+        assert (!u_sva.u_model.up2_q || u_sva.u_model.up_q);
+        // nothing is taken before the port opens
+        if (!up_q) begin
+          assert (!u_sva.u_model.aw_open_q && !u_sva.u_model.w_open_q);
+          assert (!u_sva.u_model.ar_open_q && stopped_q);
+        end
+        assert (u_sva.u_model.aw_open_q == u_dut.u_axi.aw_held_q);
+        assert (u_sva.u_model.w_open_q == u_dut.u_axi.w_held_q);
+        assert (u_sva.u_model.ar_open_q == u_dut.u_axi.ar_held_q);
+        if (u_sva.u_model.aw_open_q) assert (u_sva.u_model.aw_addr_q == u_dut.u_axi.aw_addr_q);
+        if (u_sva.u_model.w_open_q) begin
+          assert (u_sva.u_model.w_data_q == u_dut.u_axi.w_data_q);
+          assert (u_sva.u_model.w_strb_q == u_dut.u_axi.w_strb_q);
+        end
+        if (u_sva.u_model.ar_open_q) assert (u_sva.u_model.ar_addr_q == u_dut.u_axi.ar_addr_q);
+
+        assert (u_sva.u_model.b_served_q == u_sva.u_model.b_held_q);
+        assert (u_sva.u_model.r_served_q == u_sva.u_model.r_held_q);
+        assert (!u_sva.u_model.b_held_q || u_dut.u_axi.bvalid_q);
+        assert (!u_sva.u_model.r_held_q || u_dut.u_axi.rvalid_q);
+        assert (!u_dut.u_axi.bvalid_q || (u_dut.u_axi.aw_held_q && u_dut.u_axi.w_held_q));
+        assert (!u_dut.u_axi.rvalid_q || u_dut.u_axi.ar_held_q);
+        assert (!(u_dut.u_axi.bvalid_q && u_dut.u_axi.rvalid_q));
+        if (u_sva.u_model.b_held_q) assert (u_sva.u_model.bresp_q == u_dut.u_axi.bresp_q);
+        if (u_sva.u_model.r_held_q) begin
+          assert (u_sva.u_model.rresp_q == u_dut.u_axi.rresp_q);
+          assert (u_sva.u_model.rdata_q == u_dut.u_axi.rdata_q);
+        end
+      end
+    end
+
+    // Stopped state
+    always_comb begin
+      if (rst_ni) begin
+        assert (stopped_q == u_sva.u_model.stopped_q);
+
+        // no stopped rise meets an access here, so no race is flagged
+        assert (!u_sva.u_model.w_rose_q && !u_sva.u_model.r_rose_q);
+      end
+    end
+
+    // Table command
+    always_comb begin
+      if (rst_ni) begin
+        assert (pilot_pipe_q == u_sva.u_model.pilot_pipe_q);
+        assert (entry_pipe_q == u_sva.u_model.entry_pipe_q);
+        assert (u_dut.u_table.table_wait_q == |table_stage);
+        assert ((table_stage & (table_stage - 1'b1)) == '0);
+        if (|pilot_pipe_q) assert (u_dut.u_table.table_sel_q == SIG_TABLE_PILOT);
+        if (|entry_pipe_q) assert (u_dut.u_table.table_sel_q == SIG_TABLE_ENTRY);
+        for (int unsigned k = 0; k < TABLE_LATENCY; k++) begin
+          if (pilot_pipe_q[k] || entry_pipe_q[k]) begin
+            assert (u_sva.u_model.req_pipe_q[k].write == u_dut.u_table.table_write_q);
+            assert (u_sva.u_model.req_pipe_q[k].cls == u_dut.u_table.table_class_q);
+            assert (req_pipe_q[k].cls == u_dut.u_table.table_class_q);
+          end
+        end
+
+        if (u_dut.u_table.table_wait_q) begin
+          assert (u_dut.u_axi.aw_held_q && u_dut.u_axi.w_held_q);
+          assert (!u_dut.u_axi.bvalid_q && !u_dut.u_axi.rvalid_q);
+          assert (stopped_q && !u_dut.enable_q);
+          assert (u_sva.u_model.w_okay && u_sva.u_model.aw_addr_q == ADDR_TBL_CMD);
+          assert (u_dut.u_table.table_write_q == !u_sva.u_model.w_data_q[CMD_READ_BIT]);
+          assert (u_dut.u_table.table_sel_q
+                  == macl_sig_table_e'(u_sva.u_model.w_data_q[CMD_TABLE_BIT]));
+          assert (u_dut.u_table.table_class_q == u_sva.u_model.w_data_q[CMD_CLASS_LSB+:CLASS_W]);
+          assert (u_dut.u_table.table_index_q == u_sva.u_model.w_data_q[INDEX_W-1:0]);
+          assert (u_sva.u_model.requested_q == !u_dut.u_table.table_valid_q);
+          assert (!u_sva.u_model.answered_q);
+        end else begin
+          assert (u_sva.u_model.requested_q == u_sva.u_model.answered_q);
+          if (u_sva.u_model.requested_q) assert (u_dut.u_axi.bvalid_q);
+        end
+        if (b_due) assert (u_sva.u_model.is_tbl_cmd == u_sva.u_model.requested_q);
+      end
+    end
+
+    // Registers, errors and counters
+    always_comb begin
+      if (rst_ni) begin
+        assert (design_regs == model_regs);
+        assert ((u_dut.u_table.stage_meta_q & ~META_MASK) == '0);
+        assert (u_dut.u_table.stage_pilot_q[AXI_DATA_W-1:PILOT_W] == '0);
+        if (b_due) begin
+          assert (u_dut.u_axi.bresp_q == (u_sva.u_model.w_okay ? RESP_OKAY : RESP_SLVERR));
+        end
+
+        assert (((u_dut.err_q ^ u_sva.u_model.err_served) & known) == '0);
+        assert ((u_sva.u_model.stat_err_q & ~u_sva.u_model.err_q) == '0);
+        assert ((u_sva.u_model.stat_err_q & ~u_dut.err_q) == '0);
+        if (u_sva.u_model.ar_open_q && !u_sva.u_model.r_served_q && !b_due) begin
+          assert ((u_sva.u_model.err_lo_q & ~u_dut.err_q) == '0);
+        end
+
+        assert (u_dut.packets_q == u_sva.u_model.packets_q);
+        assert (u_dut.matches_q == u_sva.u_model.matches_q);
+        assert (u_dut.framing_q == u_sva.u_model.framing_q);
+      end
+    end
+
+    // Counter wrap at 2^32, from any count the induction allows
+    if (CheckCounters) begin : g_wrap
+      localparam int unsigned Counters = 3;
+
+      logic [Counters-1:0][AXI_DATA_W-1:0] count;
+      logic [Counters-1:0][AXI_DATA_W-1:0] count_prev_q;
+      logic [Counters-1:0]                 step_prev_q;
+
+      assign count = {u_dut.framing_q, u_dut.matches_q, u_dut.packets_q};
+
+      always_ff @(posedge clk_i) begin
+        count_prev_q <= count;
+        step_prev_q  <= {stat_i.framing_err, stat_i.match, stat_i.packet};
+      end
+
+      always_comb begin
+        for (int unsigned k = 0; k < Counters; k++) begin
+          if (rst_ni && step_prev_q[k] && count_prev_q[k] == '1) assert (count[k] == '0);
+        end
+      end
+    end
+
+    // Interrupt bounds of the checker
+    if (CheckErrors) begin : g_errors
+      always_comb begin
+        if (rst_ni) begin
+          assert ((u_sva.g_errors.err_lo & ~u_dut.err_q) == '0);
+          assert ((u_dut.err_q & ~u_sva.g_errors.err_hi) == '0);
+          assert ((u_sva.g_errors.enable_lo & ~u_dut.irq_enable_q) == '0);
+          assert ((u_dut.irq_enable_q & ~u_sva.g_errors.enable_hi) == '0);
+        end
       end
     end
   end

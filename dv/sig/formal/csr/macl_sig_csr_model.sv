@@ -351,10 +351,15 @@ module macl_sig_csr_model
   // --------------------------------------------------------------------------
   // Read window
   // --------------------------------------------------------------------------
-  // Values at the start of the window of the open read
+  // Values at the start of the window of the open read. The master can hold
+  // a response for as long as it likes, so a counter can go a full turn of
+  // 2^32 within one window. After that any value read is one it held.
   logic [AXI_DATA_W-1:0] packets_lo_q;
   logic [AXI_DATA_W-1:0] matches_lo_q;
   logic [AXI_DATA_W-1:0] framing_lo_q;
+  logic                  packets_turned_q;
+  logic                  matches_turned_q;
+  logic                  framing_turned_q;
   err_t                  err_lo_q;
   logic                  seen_stopped_q;
   logic                  seen_running_q;
@@ -364,13 +369,20 @@ module macl_sig_csr_model
 
   always_ff @(posedge clk_i) begin
     if (window_start) begin
-      packets_lo_q   <= packets_q;
-      matches_lo_q   <= matches_q;
-      framing_lo_q   <= framing_q;
-      err_lo_q       <= err_served & ~unsure_served;
-      seen_stopped_q <= stopped_i;
-      seen_running_q <= !stopped_i;
+      packets_lo_q     <= packets_q;
+      matches_lo_q     <= matches_q;
+      framing_lo_q     <= framing_q;
+      packets_turned_q <= 1'b0;
+      matches_turned_q <= 1'b0;
+      framing_turned_q <= 1'b0;
+      err_lo_q         <= err_served & ~unsure_served;
+      seen_stopped_q   <= stopped_i;
+      seen_running_q   <= !stopped_i;
     end else begin
+      packets_turned_q <= packets_turned_q || (stat_i.packet && packets_q + 1'b1 == packets_lo_q);
+      matches_turned_q <= matches_turned_q || (stat_i.match && matches_q + 1'b1 == matches_lo_q);
+      framing_turned_q <= framing_turned_q
+          || (stat_i.framing_err && framing_q + 1'b1 == framing_lo_q);
       seen_stopped_q <= seen_stopped_q || stopped_i;
       seen_running_q <= seen_running_q || !stopped_i;
     end
@@ -507,6 +519,9 @@ module macl_sig_csr_model
   assign model_o.packets_low = packets_lo_q;
   assign model_o.matches_low = matches_lo_q;
   assign model_o.framing_low = framing_lo_q;
+  assign model_o.packets_turned = packets_turned_q;
+  assign model_o.matches_turned = matches_turned_q;
+  assign model_o.framing_turned = framing_turned_q;
   assign model_o.err_read_lo = err_lo_q;
   assign model_o.seen_stopped = seen_stopped_q;
   assign model_o.seen_running = seen_running_q;

@@ -49,6 +49,11 @@ package macl_sig_csr_ref_pkg;
   localparam int unsigned CMD_TABLE_BIT = 16;
   localparam int unsigned CMD_READ_BIT = 24;
 
+  // STAGE_META and RB_META fields
+  localparam int unsigned META_ID_LSB = 0;
+  localparam int unsigned META_LENGTH_LSB = 16;
+  localparam logic [AXI_DATA_W-1:0] META_MASK = 32'h003F_FFFF;
+
   localparam int unsigned STAGE_WORDS = SIG_MAX_BYTES / 4;
   localparam int unsigned TABLE_LATENCY = 3;
   localparam int unsigned STALL_W = 8;
@@ -117,6 +122,9 @@ package macl_sig_csr_ref_pkg;
     logic [AXI_DATA_W-1:0] packets_low;
     logic [AXI_DATA_W-1:0] matches_low;
     logic [AXI_DATA_W-1:0] framing_low;
+    logic                  packets_turned;
+    logic                  matches_turned;
+    logic                  framing_turned;
     err_t                  err_read_lo;
     logic                  seen_stopped;
     logic                  seen_running;

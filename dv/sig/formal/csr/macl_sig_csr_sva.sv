@@ -368,11 +368,14 @@ module macl_sig_csr_sva
     assign counter_read = model.r_new && model.ar_open && model.r_okay;
 
     `MACL_CSR_CHECK(PacketsRead_A, counter_read && model.ar_addr == ADDR_PACKETS,
-                    rdata_i - model.packets_low <= model.packets_now - model.packets_low)
+                    model.packets_turned
+                    || rdata_i - model.packets_low <= model.packets_now - model.packets_low)
     `MACL_CSR_CHECK(MatchesRead_A, counter_read && model.ar_addr == ADDR_MATCHES,
-                    rdata_i - model.matches_low <= model.matches_now - model.matches_low)
+                    model.matches_turned
+                    || rdata_i - model.matches_low <= model.matches_now - model.matches_low)
     `MACL_CSR_CHECK(FramingRead_A, counter_read && model.ar_addr == ADDR_FRAMING,
-                    rdata_i - model.framing_low <= model.framing_now - model.framing_low)
+                    model.framing_turned
+                    || rdata_i - model.framing_low <= model.framing_now - model.framing_low)
   end
 
   // --------------------------------------------------------------------------

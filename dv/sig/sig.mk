@@ -72,6 +72,15 @@ TESTS += sig:axi_reset:157
 TESTS += sig:stopped_window:158
 TESTS += sig:long_packet:159
 
+# Specification probes
+TESTS += sig:framing_kinds:160
+TESTS += sig:framing_long:161
+TESTS += sig:enable_pulse:162
+TESTS += sig:enable_race:163
+TESTS += sig:axi_overlap:164
+TESTS += sig:count_strobes:165
+TESTS += sig:record_hold:166
+
 # Targets
 TESTS += sig:latency:126
 TESTS += sig:throughput:127

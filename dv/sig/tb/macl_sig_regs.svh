@@ -61,10 +61,22 @@ class macl_sig_regs;
     foreach (count[c]) count[c] = '0;
     foreach (seed[c]) seed[c] = '0;
     foreach (stage_bytes[k]) stage_bytes[k] = '0;
-    stage_meta     = '0;
-    stage_pilot    = '0;
-    rb_entry_known = 0;
-    rb_pilot_known = 0;
+    stage_meta  = '0;
+    stage_pilot = '0;
+    // readback registers read 0 from reset until the first table read
+    foreach (rb_bytes[k]) rb_bytes[k] = '0;
+    rb_meta        = '0;
+    rb_pilot       = '0;
+    rb_entry_known = 1;
+    rb_pilot_known = 1;
+  endfunction
+
+  // ENABLE clear, and the matcher known not to be stopped at the response
+  // of an access. Once ENABLE is clear STOPPED can only rise, so an event
+  // still outstanding or a packet still open after the response means the
+  // access was decided before the rise.
+  function bit known_stopping();
+    return state == STATE_UNKNOWN && (drv.in_packet || sb.outstanding() > 0);
   endfunction
 
   function bit quiet();
@@ -269,7 +281,7 @@ class macl_sig_regs;
     prior = state;
     code  = check_write(addr, data, strb);
     axi.write(addr, data, strb, resp, no_delay);
-    if (prior == STATE_UNKNOWN && guarded(addr)) begin
+    if (prior == STATE_UNKNOWN && code == ERR_BUSY && !known_stopping()) begin
       error($sformatf("write %h issued while the stopped state is not known", addr));
       return;
     end
@@ -308,7 +320,7 @@ class macl_sig_regs;
     if (!quiet()) begin
       expect_read(addr, 0, value, care);
     end
-    if (state == STATE_UNKNOWN && guarded(addr)) begin
+    if (state == STATE_UNKNOWN && code == ERR_BUSY && !known_stopping()) begin
       error($sformatf("read %h issued while the stopped state is not known", addr));
       return;
     end

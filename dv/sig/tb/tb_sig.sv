@@ -362,8 +362,11 @@ module tb_sig;
     load_tables(junk);
   endtask
 
-  // Runs the packets already queued with the port open and counts stalls
-  task automatic measured_run(string what, bit expect_no_stall, bit restart = 1);
+  // Runs the packets already queued with the port open and counts stalls.
+  // min_excess is the largest event excess over a run of beats that the
+  // traffic must reach.
+  task automatic measured_run(string what, bit expect_no_stall, bit restart = 1,
+                              int min_excess = 0);
     real rate;
 
     if (restart) begin
@@ -383,6 +386,12 @@ module tb_sig;
         drv.m_stalls, sb.excess_max, SPEC_SLACK);
     $display("[%s] %s: %0d events in %0d cycles, event port valid %0d cycles", test_name, what,
              mon.m_events, mon.m_cycles, mon.m_valid);
+    check(sb.excess_max >= min_excess, $sformatf(
+          "%s: largest event excess over a run of beats %0d, below the %0d required",
+          what,
+          sb.excess_max,
+          min_excess
+          ));
     if (expect_no_stall) begin
       check(sb.excess_max <= SPEC_SLACK, $sformatf(
             "%s: traffic exceeds the throughput bound (excess %0d)", what, sb.excess_max));
@@ -511,11 +520,14 @@ module tb_sig;
   `include "tests/soak.svh"
   `include "tests/escapes.svh"
   `include "tests/audit.svh"
+  `include "tests/probe.svh"
 
   // --------------------------------------------------------------------------
   // Dispatcher
   // --------------------------------------------------------------------------
   task automatic run_test(string name);
+    bit known;
+
     case (name)
       "random_full":        test_random_full();
       "structured_counter": test_structured(KIND_COUNTER);
@@ -566,7 +578,10 @@ module tb_sig;
       "axi_reset":          test_axi_reset();
       "stopped_window":     test_stopped_window();
       "long_packet":        test_long_packet();
-      default:              fail($sformatf("unknown test %s", name));
+      default: begin
+        run_probe_test(name, known);
+        if (!known) fail($sformatf("unknown test %s", name));
+      end
     endcase
   endtask
 

@@ -33,11 +33,27 @@ task automatic test_disable_reload();
   end
 endtask
 
+// A full set loaded and read back ahead of ENABLE, so that the readback
+// registers hold known values when the refused reads meet them
+task automatic load_read_back();
+  int cls;
+
+  generate_full(KIND_RANDOM, 64'(seed) * 1000);
+  build_tables();
+  load_tables(0, 0);
+  cls = rng.below(NUM_CLASSES);
+  regs.read_entry(cls, rng.below(macl_sig_table_count(cls)));
+  cls = rng.below(NUM_CLASSES);
+  regs.read_pilot(cls, rng.below(CAPACITY[cls] / 4));
+  check(regs.rb_entry_known && regs.rb_pilot_known, "readback registers not known at ENABLE");
+  enable_matcher();
+endtask
+
 // Table, count and seed accesses while enabled, with traffic (finding 3)
 task automatic test_busy_traffic();
   longint prior;
 
-  load_random_full();
+  load_read_back();
   mon.ready_percent = 100;
   for (int i = 0; i < 150; i++) send(random_packet(64, 512, 3, 2));
   prior = regs.refused;
@@ -60,7 +76,7 @@ endtask
 task automatic test_busy_idle();
   longint prior;
 
-  load_random_full();
+  load_read_back();
   random_traffic(20, 1, 200);
   drain();
   prior = regs.refused;
@@ -123,6 +139,7 @@ task automatic test_register_errors();
       REG_RB_PILOT
   };
   bit [31:0] data;
+  int index;
   int bad_length[3][4] = '{'{3, 8, 0, 63}, '{7, 16, 4, 33}, '{15, 33, 0, 48}};
 
   load_random_full(0);
@@ -158,13 +175,13 @@ task automatic test_register_errors();
   // entry lengths: refused for writes only, and after the index check
   for (int c = 0; c < NUM_CLASSES; c++) begin
     foreach (bad_length[c][j]) begin
+      index = rng.below(macl_sig_table_count(c));
       regs.write(REG_STAGE_META, {10'h0, 6'(bad_length[c][j]), 16'(rng.next32())});
-      regs.write(REG_TBL_CMD, tbl_cmd(c, 1, rng.below(macl_sig_table_count(c)), 0));
-      regs.write(REG_TBL_CMD, tbl_cmd(c, 1, rng.below(macl_sig_table_count(c)), 1));
+      regs.write(REG_TBL_CMD, tbl_cmd(c, 1, index, 0));
+      regs.read_entry(c, index);
       regs.write(REG_TBL_CMD, tbl_cmd(c, 0, rng.below(CAPACITY[c] / 4), 1));
       regs.write(REG_TBL_CMD, tbl_cmd(3, 1, 0, 0));
     end
-    regs.read_entry(c, rng.below(macl_sig_table_count(c)));
   end
   regs.check_reg(REG_ERR_STATUS);
 

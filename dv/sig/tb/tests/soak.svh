@@ -202,13 +202,12 @@ task automatic soak_decode_noise();
   endcase
 endtask
 
-// Table, count and seed accesses while enabled, each refused
+// Table, count and seed accesses, each refused outside the stopped state
 task automatic soak_guarded_noise();
   bit [31:0] data;
   int        c;
 
   c = rng.below(NUM_CLASSES);
-  soak_refused_running++;
   case (rng.below(
       6
   ))
@@ -254,8 +253,10 @@ task automatic soak_running_noise();
                4'(rng.next32()));
   else if (r < 63) regs.write(REG_ERR_STATUS, rng.next32() & ~32'h3, 4'(rng.next32()));
   else if (r < 66) regs.write(REG_CTRL, rng.next32() | 32'h1, 4'(rng.next32()) | 4'h1);
-  else if (r < 74 && regs.state == regs.STATE_RUNNING) soak_guarded_noise();
-  else if (r < 79) soak_decode_noise();
+  else if (r < 74 && regs.state == regs.STATE_RUNNING) begin
+    soak_guarded_noise();
+    soak_refused_running++;
+  end else if (r < 79) soak_decode_noise();
   else if (r < 82) begin
     if (rng.chance(50)) soak_race(REG_IRQ_ENABLE, rng.next32(), REG_IRQ_ENABLE);
     else soak_race(REG_STAGE_META, rng.next32(), REG_STAGE_META);
@@ -283,6 +284,19 @@ task automatic soak_profile();
       drv.inner_idle_percent, drv.outer_gap_max);
 endtask
 
+// Table, count and seed accesses after ENABLE was cleared, while the packet
+// is open or its events wait. BUSY is cleared first, so that the read of
+// ERR_STATUS after the refusals shows their own bit.
+task automatic soak_stopping_noise();
+  soak_stopping_windows++;
+  regs.write(REG_ERR_STATUS, 32'h1 << ERR_BUSY);
+  for (int i = rng.range(1, 3); i > 0; i--) begin
+    soak_guarded_noise();
+    soak_refused_stopping++;
+  end
+  regs.check_reg(REG_ERR_STATUS);
+endtask
+
 // Traffic with register accesses, then a stop: either inside a packet, or
 // once every event is out, where the counters are read exactly
 task automatic soak_traffic_and_stop();
@@ -294,7 +308,8 @@ task automatic soak_traffic_and_stop();
   // traffic grows with the load before it
   packets = rng.chance(5) ? 0 : rng.range(30, 160) + int'(soak_load_cycles / 150);
   for (int i = 0; i < packets; i++) send(soak_packet());
-  stop_inside = rng.chance(60);
+  // inside a packet until an access has been refused while stopping
+  stop_inside = rng.chance(60) || soak_refused_stopping == 0;
   stop_at = rng.below(packets);
   forever begin
     if (stop_inside && drv.in_packet && drv.q.size() <= stop_at) break;
@@ -304,9 +319,15 @@ task automatic soak_traffic_and_stop();
   end
 
   if (stop_inside) begin
+    // The event port is held from before the write of ENABLE to the end of
+    // the accesses, so that an event still outstanding at the response
+    // keeps the matcher from stopping until the port is released.
+    mon.hold_low = 1;
     regs.write(REG_CTRL, 32'h0, 4'hF, rng.chance(50));
     drv.check_closed = 1;
     if (drv.in_packet) soak_inside_stops++;
+    if (regs.known_stopping()) soak_stopping_noise();
+    mon.hold_low = 0;
 
     // ENABLE set again before STOPPED rises, and traffic goes on
     if (rng.chance(20)) begin
@@ -339,7 +360,10 @@ task automatic soak_round();
   if (macl_sig_table_count(0) == 0 || macl_sig_table_count(1) == 0 || macl_sig_table_count(2) == 0)
     soak_empty_rounds++;
   enable_matcher();
-  if (rng.chance(30)) soak_guarded_noise();
+  if (rng.chance(30)) begin
+    soak_guarded_noise();
+    soak_refused_running++;
+  end
   soak_traffic_and_stop();
 endtask
 
@@ -400,11 +424,8 @@ task automatic soak_reset();
 
   apply_reset(rng.range(1, 8), rng.range(1, 4));
   drv.check_closed = 1;
-  foreach (regs.rb_bytes[k]) regs.rb_bytes[k] = '0;
-  regs.rb_meta = '0;
-  regs.rb_pilot = '0;
-  regs.rb_entry_known = 1;
-  regs.rb_pilot_known = 1;
+  // a reset that cut the accesses while stopping leaves the port held
+  mon.hold_low = 0;
 
   case (rng.below(
       4
@@ -453,11 +474,6 @@ task automatic test_soak(bit with_resets);
 
   if (!$value$plusargs("SOAK_CYCLES=%d", budget)) budget = 90000;
   soak_oversize_left = 2;
-  foreach (regs.rb_bytes[k]) regs.rb_bytes[k] = '0;
-  regs.rb_meta = '0;
-  regs.rb_pilot = '0;
-  regs.rb_entry_known = 1;
-  regs.rb_pilot_known = 1;
   soak_irq_watch = 1;
   regs.write(REG_IRQ_ENABLE, rng.next32());
   soak_end = longint'(tb_if.cycle) + budget;
@@ -520,9 +536,9 @@ task automatic test_soak(bit with_resets);
       test_name, soak_packets_total, soak_matches_total, soak_framing_total, soak_framing_sent,
       soak_oversize_sent, soak_stale_planted);
   $display(
-      "[%s] %0d bounded counter reads, %0d table reads, %0d accesses refused while running, %0d reads racing a write, irq_o checked in %0d cycles (%0d high)",
-      test_name, soak_bounded_reads, soak_readbacks, soak_refused_running, soak_races,
-      soak_irq_checks, soak_irq_high);
+      "[%s] %0d bounded counter reads, %0d table reads, %0d accesses refused while running, %0d while stopping in %0d stops, %0d reads racing a write, irq_o checked in %0d cycles (%0d high)",
+      test_name, soak_bounded_reads, soak_readbacks, soak_refused_running, soak_refused_stopping,
+      soak_stopping_windows, soak_races, soak_irq_checks, soak_irq_high);
   $display(
       "[%s] %0d count writes refused for bits above 11, %0d runs with every count 0 after a reset",
       test_name, soak_high_counts, soak_unloaded_runs);
@@ -532,6 +548,7 @@ task automatic test_soak(bit with_resets);
   check(soak_matches_total >= 200, "fewer than 200 matches");
   check(soak_framing_total >= 5, "fewer than five framing errors");
   check(soak_bounded_reads >= 20, "fewer than 20 counter reads under traffic");
+  check(soak_refused_stopping > 0, "no access refused while stopping");
   check(soak_irq_checks >= 2000 && soak_irq_high >= 100, "irq_o too rarely checked");
   check(soak_plan_count[PLAN_NEW] + soak_plan_count[PLAN_REBUILD] >= 3, "too few reloads");
   if (with_resets) check(soak_resets >= 2, "fewer than two resets");

@@ -22,8 +22,8 @@ int unsigned  soak_reset_mode;
 
 // Hardware tables of a held class match the C tables, and its seed and
 // count registers hold their values when regs_valid is set.
-bit           soak_held            [NUM_CLASSES];
-bit           soak_regs_valid      [NUM_CLASSES];
+bit           soak_held             [NUM_CLASSES];
+bit           soak_regs_valid       [NUM_CLASSES];
 bit           soak_loading;
 
 // table command in flight, which a reset leaves undecided
@@ -33,8 +33,8 @@ bit           soak_cmd_entry;
 int           soak_cmd_index;
 
 // signatures of retired sets, planted as strings that must not match
-byte unsigned soak_stale           [ SOAK_STALE] [32];
-int           soak_stale_len       [ SOAK_STALE];
+byte unsigned soak_stale            [ SOAK_STALE] [32];
+int           soak_stale_len        [ SOAK_STALE];
 int           soak_stale_count;
 int           soak_stale_next;
 
@@ -44,7 +44,7 @@ bit           soak_closing;
 
 // statistics
 int unsigned  soak_rounds;
-int unsigned  soak_plan_count      [ SOAK_PLANS];
+int unsigned  soak_plan_count       [ SOAK_PLANS];
 int unsigned  soak_full_loads;
 int unsigned  soak_empty_rounds;
 int unsigned  soak_inside_stops;
@@ -57,6 +57,8 @@ int unsigned  soak_resets;
 int unsigned  soak_bounded_reads;
 int unsigned  soak_readbacks;
 int unsigned  soak_refused_running;
+int unsigned  soak_refused_stopping;
+int unsigned  soak_stopping_windows;
 int unsigned  soak_framing_sent;
 int unsigned  soak_oversize_sent;
 int unsigned  soak_stale_planted;

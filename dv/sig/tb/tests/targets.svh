@@ -17,14 +17,37 @@ task automatic test_latency();
   check(sb.latency_min == SPEC_LATENCY && sb.latency_max == SPEC_LATENCY, "latency not fixed");
 endtask
 
+// Packet of 4-byte class 0 signatures back to back from its start
+function automatic macl_sig_packet dense_packet(int length, int hits);
+  byte unsigned bytes[$];
+
+  fill_random(bytes, length, 0);
+  for (int k = 0; k < hits; k++) embed(bytes, 0, find_length(0, 4), 4 * k + 3);
+  return make_packet(bytes);
+endfunction
+
+// Runs whose events exceed their beats by exactly the slack: five two-beat
+// packets of four matches and a one-beat packet of one, each run after a
+// packet without a match long enough to empty the record FIFO
+task automatic slack_runs(int runs);
+  for (int r = 0; r < runs; r++) begin
+    send(random_packet(160, 160, 0, 0));
+    for (int i = 0; i < 5; i++) send(dense_packet(2 * BEAT_BYTES, 4));
+    send(dense_packet(BEAT_BYTES, 1));
+  end
+  send(random_packet(160, 160, 0, 0));
+endtask
+
 // One beat per cycle within the throughput bound at full capacity (finding 2)
 task automatic test_throughput();
   load_random_full();
+  check(find_length(0, 4) >= 0, "no class 0 signature of 4 bytes");
   mon.ready_percent = 100;
   wait_cycles(5);
   for (int i = 0; i < 300; i++) send(random_packet(8, 600, rng.range(0, 6), 2));
   for (int i = 0; i < 200; i++) send(random_packet(1, 24, rng.range(0, 1), 0));
-  measured_run("throughput", 1);
+  slack_runs(20);
+  measured_run("throughput", 1, 1, SPEC_SLACK);
 endtask
 
 // The review's case: three-beat packets with two match_count in the first beat

@@ -16,97 +16,24 @@ module tb_sig_gate #(
   import macl_sig_model_pkg::*;
   import macl_sig_tb_pkg::*;
 
+  // --------------------------------------------------------------------------
+  // Bench settings
+  // --------------------------------------------------------------------------
   localparam int unsigned Capacity[NUM_CLASSES] = '{Class0Capacity, Class1Capacity, Class2Capacity};
   localparam int unsigned PlantTarget = 8;
   localparam int unsigned OversizeLength = MAX_PACKET_BYTES + 1;
 
-  // --------------------------------------------------------------------------
-  // Clock, edge counter, watchdog
-  // --------------------------------------------------------------------------
-  logic clk_i;
+  localparam realtime HalfPeriod = 1;
+  localparam longint unsigned WatchdogCycles = 600000;
+  localparam realtime ResetAssert = 0.5;
+  localparam realtime ResetRelease = 0.5;
 
-  initial begin
-    clk_i = 1'b0;
-    forever #1 clk_i = ~clk_i;
-  end
-
-  macl_sig_tb_if tb_if (.clk_i(clk_i));
-
-  initial tb_if.cycle = 0;
-  always @(posedge clk_i) tb_if.cycle <= tb_if.cycle + 1;
-
-  longint unsigned watchdog_cycles;
-
-  initial begin
-    if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 600000;
-    wait (tb_if.cycle >= watchdog_cycles);
-    fail($sformatf("watchdog after %0d cycles", watchdog_cycles));
-  end
+  `include "macl_sig_bench.svh"
 
   // --------------------------------------------------------------------------
-  // Design
+  // Errors
   // --------------------------------------------------------------------------
-  // The bench's payload lanes are BEAT_BYTES wide. The design takes the low
-  // BeatBytes of them, and the packets here fill only those.
-  macl_sig_top #(
-      .BeatBytes     (BeatBytes),
-      .Class0Capacity(Class0Capacity),
-      .Class1Capacity(Class1Capacity),
-      .Class2Capacity(Class2Capacity)
-  ) dut (
-      .clk_i          (clk_i),
-      .rst_ni         (tb_if.rst_ni),
-      .pay_valid_i    (tb_if.pay_valid_i),
-      .pay_ready_o    (tb_if.pay_ready_o),
-      .pay_data_i     (tb_if.pay_data_i[BeatBytes-1:0]),
-      .pay_keep_i     (tb_if.pay_keep_i[BeatBytes-1:0]),
-      .pay_last_i     (tb_if.pay_last_i),
-      .pay_tag_i      (tb_if.pay_tag_i),
-      .evt_valid_o    (tb_if.evt_valid_o),
-      .evt_ready_i    (tb_if.evt_ready_i),
-      .evt_o          (tb_if.evt_o),
-      .s_axi_awvalid_i(tb_if.s_axi_awvalid_i),
-      .s_axi_awready_o(tb_if.s_axi_awready_o),
-      .s_axi_awaddr_i (tb_if.s_axi_awaddr_i),
-      .s_axi_awprot_i (tb_if.s_axi_awprot_i),
-      .s_axi_wvalid_i (tb_if.s_axi_wvalid_i),
-      .s_axi_wready_o (tb_if.s_axi_wready_o),
-      .s_axi_wdata_i  (tb_if.s_axi_wdata_i),
-      .s_axi_wstrb_i  (tb_if.s_axi_wstrb_i),
-      .s_axi_bvalid_o (tb_if.s_axi_bvalid_o),
-      .s_axi_bready_i (tb_if.s_axi_bready_i),
-      .s_axi_bresp_o  (tb_if.s_axi_bresp_o),
-      .s_axi_arvalid_i(tb_if.s_axi_arvalid_i),
-      .s_axi_arready_o(tb_if.s_axi_arready_o),
-      .s_axi_araddr_i (tb_if.s_axi_araddr_i),
-      .s_axi_arprot_i (tb_if.s_axi_arprot_i),
-      .s_axi_rvalid_o (tb_if.s_axi_rvalid_o),
-      .s_axi_rready_i (tb_if.s_axi_rready_i),
-      .s_axi_rdata_o  (tb_if.s_axi_rdata_o),
-      .s_axi_rresp_o  (tb_if.s_axi_rresp_o),
-      .irq_o          (tb_if.irq_o)
-  );
-
-  // --------------------------------------------------------------------------
-  // Environment
-  // --------------------------------------------------------------------------
-  macl_sig_rng         rng;
-  macl_sig_rng         drv_rng;
-  macl_sig_rng         mon_rng;
-  macl_sig_rng         axi_rng;
-  macl_sig_scoreboard  sb;
-  macl_sig_pay_driver  drv;
-  macl_sig_evt_monitor mon;
-  macl_sig_axi_master  axi;
-  macl_sig_regs        regs;
-  string               test_name;
-  int unsigned         seed;
-  int                  errors;
-
-  task automatic fail(string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, "TEST FAILED: %s", reason);
-  endtask
+  int errors;
 
   function automatic void error(string msg);
     errors++;
@@ -123,10 +50,8 @@ module tb_sig_gate #(
   // Low while the block is in reset, known once it is out, and irq_o never
   // high, because IRQ_ENABLE stays 0. in_reset covers the two synchronizer
   // edges after the release.
-  bit     running;
-  bit     in_reset;
-  longint leave_edge;
-  logic   control    [8];
+  bit   running;
+  logic control [8];
 
   always @(negedge clk_i) begin
     control = '{
@@ -250,13 +175,6 @@ module tb_sig_gate #(
     end
   endtask
 
-  task automatic check_counters();
-    regs.check_reg(REG_PACKETS);
-    regs.check_reg(REG_MATCHES);
-    regs.check_reg(REG_FRAMING);
-    regs.check_reg(REG_ERR_STATUS);
-  endtask
-
   // pay_ready_o must be high once the B response of the ENABLE write is in
   task automatic enable();
     macl_sig_model_load();
@@ -277,7 +195,6 @@ module tb_sig_gate #(
   // --------------------------------------------------------------------------
   // Packets
   // --------------------------------------------------------------------------
-  int unsigned next_tag;
   int unsigned plant_turn;
   int unsigned framing_packets;
 
@@ -381,31 +298,18 @@ module tb_sig_gate #(
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
-  // Asserted between edges, released between edges. The block leaves reset
-  // at the second rising edge after the release (leave_edge). The
-  // scoreboard's counts restart with the block's.
+  // The scoreboard's counts restart with the block's, so their totals before
+  // each reset are kept here.
   int unsigned resets;
   int unsigned packets_before;
   int unsigned matches_before;
 
-  task automatic apply_reset(int unsigned cycles);
-    #0.5 tb_if.rst_ni = 1'b0;
-    in_reset = 1;
+  task automatic counted_reset(int unsigned cycles);
     resets++;
     packets_before += sb.packets;
     matches_before += sb.match_count;
-    drv.flush();
     drv.check_closed = 1;
-    sb.on_reset();
-    mon.on_reset();
-    regs.on_reset();
-    repeat (cycles) @(posedge clk_i);
-    #0.5 tb_if.rst_ni = 1'b1;
-    @(posedge clk_i);
-    @(negedge clk_i);
-    leave_edge = longint'(tb_if.cycle) + 1;
-    @(posedge clk_i);
-    in_reset = 0;
+    apply_reset(cycles);
   endtask
 
   // Reset gets a falling edge after time 0, which the asynchronous resets of
@@ -593,7 +497,7 @@ module tb_sig_gate #(
     $display("[%s] reset inside a packet %0b, %0d events outstanding, %0d packets waiting",
              test_name, drv.in_packet, sb.outstanding(), drv.q.size());
     fork
-      apply_reset(rng.range(1, 6));
+      counted_reset(rng.range(1, 6));
       begin
         @(posedge clk_i);
         send_random(80, 16);
@@ -671,19 +575,8 @@ module tb_sig_gate #(
   endtask
 
   initial begin
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "traffic";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    rng           = new(64'(seed));
-    drv_rng       = new(rng.next64());
-    mon_rng       = new(rng.next64());
-    axi_rng       = new(rng.next64());
-    sb            = new();
-    drv           = new(tb_if, drv_rng, sb);
-    mon           = new(tb_if, mon_rng, sb);
-    axi           = new(tb_if, axi_rng);
-    regs          = new(axi, sb, drv);
+    new_environment("traffic");
     axi.max_delay = 2;
-    next_tag      = rng.below(65536);
     if (macl_sig_config(BeatBytes, Class0Capacity, Class1Capacity, Class2Capacity) != 0)
       fail("model configuration refused");
     $display("[%s] seed %0d, %0d bytes per beat, capacities %0d/%0d/%0d", test_name, seed,

@@ -10,27 +10,36 @@ module tb_sig;
   import macl_sig_tb_pkg::*;
 
   // --------------------------------------------------------------------------
-  // Clock, edge counter, watchdog
+  // Bench settings
   // --------------------------------------------------------------------------
-  logic clk_i;
+  localparam int unsigned BeatBytes = BEAT_BYTES;
+  localparam int unsigned Class0Capacity = CLASS0_CAPACITY;
+  localparam int unsigned Class1Capacity = CLASS1_CAPACITY;
+  localparam int unsigned Class2Capacity = CLASS2_CAPACITY;
+  localparam realtime HalfPeriod = 5;
+  localparam longint unsigned WatchdogCycles = 3000000;
+  localparam realtime ResetAssert = 3;
+  localparam realtime ResetRelease = 4;
 
-  initial begin
-    clk_i = 1'b0;
-    forever #5 clk_i = ~clk_i;
-  end
+  `include "macl_sig_bench.svh"
 
-  macl_sig_tb_if tb_if (.clk_i(clk_i));
+  // --------------------------------------------------------------------------
+  // Test state and checks
+  // --------------------------------------------------------------------------
+  int           port_errors;
 
-  initial tb_if.cycle = 0;
-  always @(posedge clk_i) tb_if.cycle <= tb_if.cycle + 1;
+  // Signature set as loaded, for building traffic
+  byte unsigned sig_data    [NUM_CLASSES] [2048] [32];
+  int           sig_len     [NUM_CLASSES] [2048];
+  int           sig_count   [NUM_CLASSES];
 
-  longint unsigned watchdog_cycles;
+  task automatic check(bit condition, string reason);
+    if (!condition) fail(reason);
+  endtask
 
-  initial begin
-    if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 3000000;
-    wait (tb_if.cycle >= watchdog_cycles);
-    fail($sformatf("watchdog after %0d cycles", watchdog_cycles));
-  end
+  function automatic int errors();
+    return sb.errors + drv.errors + mon.errors + axi.errors + regs.errors + port_errors;
+  endfunction
 
   // Stops a test that has already failed
   task automatic error_limit();
@@ -41,85 +50,8 @@ module tb_sig;
   endtask
 
   // --------------------------------------------------------------------------
-  // Design
-  // --------------------------------------------------------------------------
-  macl_sig_top dut (
-      .clk_i          (clk_i),
-      .rst_ni         (tb_if.rst_ni),
-      .pay_valid_i    (tb_if.pay_valid_i),
-      .pay_ready_o    (tb_if.pay_ready_o),
-      .pay_data_i     (tb_if.pay_data_i),
-      .pay_keep_i     (tb_if.pay_keep_i),
-      .pay_last_i     (tb_if.pay_last_i),
-      .pay_tag_i      (tb_if.pay_tag_i),
-      .evt_valid_o    (tb_if.evt_valid_o),
-      .evt_ready_i    (tb_if.evt_ready_i),
-      .evt_o          (tb_if.evt_o),
-      .s_axi_awvalid_i(tb_if.s_axi_awvalid_i),
-      .s_axi_awready_o(tb_if.s_axi_awready_o),
-      .s_axi_awaddr_i (tb_if.s_axi_awaddr_i),
-      .s_axi_awprot_i (tb_if.s_axi_awprot_i),
-      .s_axi_wvalid_i (tb_if.s_axi_wvalid_i),
-      .s_axi_wready_o (tb_if.s_axi_wready_o),
-      .s_axi_wdata_i  (tb_if.s_axi_wdata_i),
-      .s_axi_wstrb_i  (tb_if.s_axi_wstrb_i),
-      .s_axi_bvalid_o (tb_if.s_axi_bvalid_o),
-      .s_axi_bready_i (tb_if.s_axi_bready_i),
-      .s_axi_bresp_o  (tb_if.s_axi_bresp_o),
-      .s_axi_arvalid_i(tb_if.s_axi_arvalid_i),
-      .s_axi_arready_o(tb_if.s_axi_arready_o),
-      .s_axi_araddr_i (tb_if.s_axi_araddr_i),
-      .s_axi_arprot_i (tb_if.s_axi_arprot_i),
-      .s_axi_rvalid_o (tb_if.s_axi_rvalid_o),
-      .s_axi_rready_i (tb_if.s_axi_rready_i),
-      .s_axi_rdata_o  (tb_if.s_axi_rdata_o),
-      .s_axi_rresp_o  (tb_if.s_axi_rresp_o),
-      .irq_o          (tb_if.irq_o)
-  );
-
-  // --------------------------------------------------------------------------
-  // Environment
-  // --------------------------------------------------------------------------
-  macl_sig_rng         rng;
-  macl_sig_rng         drv_rng;
-  macl_sig_rng         mon_rng;
-  macl_sig_rng         axi_rng;
-  macl_sig_scoreboard  sb;
-  macl_sig_pay_driver  drv;
-  macl_sig_evt_monitor mon;
-  macl_sig_axi_master  axi;
-  macl_sig_regs        regs;
-  string               test_name;
-  int unsigned         seed;
-  int                  port_errors;
-
-  // Signature set as loaded, for building traffic
-  byte unsigned        sig_data    [NUM_CLASSES] [2048] [32];
-  int                  sig_len     [NUM_CLASSES] [2048];
-  int                  sig_count   [NUM_CLASSES];
-  int unsigned         next_tag;
-
-  task automatic fail(string reason);
-    $display("TEST FAILED: %s", reason);
-    $fatal(1, "TEST FAILED: %s", reason);
-  endtask
-
-  task automatic check(bit condition, string reason);
-    if (!condition) fail(reason);
-  endtask
-
-  function automatic int errors();
-    return sb.errors + drv.errors + mon.errors + axi.errors + regs.errors + port_errors;
-  endfunction
-
-  // --------------------------------------------------------------------------
   // Outputs while in reset
   // --------------------------------------------------------------------------
-  // in_reset covers the asserted reset and the two synchronizer edges after
-  // its release.
-  bit     in_reset;
-  longint leave_edge;
-
   always @(negedge clk_i) begin
     if (in_reset) begin
       if (tb_if.pay_ready_o !== 1'b0 || tb_if.evt_valid_o !== 1'b0 || tb_if.irq_o !== 1'b0 ||
@@ -231,27 +163,8 @@ module tb_sig;
   endtask
 
   // --------------------------------------------------------------------------
-  // Reset
+  // Start-up
   // --------------------------------------------------------------------------
-  // Asserted a few time units after a rising edge, released between edges,
-  // and done at the second rising edge after the release, where the block
-  // leaves reset.
-  task automatic apply_reset(int unsigned cycles, int unsigned offset = 3);
-    #(offset) tb_if.rst_ni = 1'b0;
-    in_reset = 1;
-    drv.flush();
-    sb.on_reset();
-    mon.on_reset();
-    regs.on_reset();
-    repeat (cycles) @(posedge clk_i);
-    #4 tb_if.rst_ni = 1'b1;
-    @(posedge clk_i);
-    @(negedge clk_i);
-    leave_edge = longint'(tb_if.cycle) + 1;
-    @(posedge clk_i);
-    in_reset = 0;
-  endtask
-
   // Reset gets a falling edge at time 1, because a low level from time 0
   // alone would not reach the asynchronous resets of the design.
   task automatic start_up();
@@ -312,13 +225,6 @@ module tb_sig;
     end
     fail($sformatf("drain: %0d events missing, %0d packets waiting", sb.outstanding(), drv.q.size()
          ));
-  endtask
-
-  task automatic check_counters();
-    regs.check_reg(REG_PACKETS);
-    regs.check_reg(REG_MATCHES);
-    regs.check_reg(REG_FRAMING);
-    regs.check_reg(REG_ERR_STATUS);
   endtask
 
   task automatic finish_test();
@@ -521,83 +427,13 @@ module tb_sig;
   `include "tests/escapes.svh"
   `include "tests/audit.svh"
   `include "tests/probe.svh"
+  `include "tests/dispatch.svh"
 
   // --------------------------------------------------------------------------
-  // Dispatcher
+  // Start
   // --------------------------------------------------------------------------
-  task automatic run_test(string name);
-    bit known;
-
-    case (name)
-      "random_full":        test_random_full();
-      "structured_counter": test_structured(KIND_COUNTER);
-      "structured_ascii":   test_structured(KIND_ASCII);
-      "structured_prefix":  test_structured(KIND_PREFIX);
-      "lanes":              test_lanes();
-      "edges":              test_edges();
-      "suffix":             test_suffix();
-      "near_miss":          test_near_miss();
-      "every_offset":       test_every_offset();
-      "boundary":           test_boundary();
-      "short_packets":      test_short_packets();
-      "framing":            test_framing();
-      "oversize":           test_oversize();
-      "idle_gaps":          test_idle_gaps();
-      "backpressure":       test_backpressure();
-      "disable_reload":     test_disable_reload();
-      "busy_traffic":       test_busy_traffic();
-      "busy_idle":          test_busy_idle();
-      "readback":           test_readback();
-      "register_errors":    test_register_errors();
-      "reset_traffic":      test_reset_traffic();
-      "reset_first_cycle":  test_reset_first_cycle();
-      "random_init":        test_random_init();
-      "irq_counters":       test_irq_counters();
-      "latency":            test_latency();
-      "throughput":         test_throughput();
-      "records":            test_records();
-      "slack_burst":        test_slack_burst();
-      "count_saturation":   test_count_saturation();
-      "garbage_tables":     test_garbage_tables();
-      "partial_sets":       test_partial_sets();
-      "stopped_rise":       test_stopped_rise();
-      "split_write":        test_split_write();
-      "framing_clear":      test_framing_clear();
-      "tbl_cmd_unused":     test_tbl_cmd_unused();
-      "soak":               test_soak(0);
-      "soak_reset":         test_soak(1);
-      "readback_hold":      test_readback_hold();
-      "readback_reset":     test_readback_reset();
-      "event_layout":       test_event_layout();
-      "keep_lanes":         test_keep_lanes();
-      "count_zero":         test_count_zero();
-      "exact_slack":        test_exact_slack();
-      "busy_stopping":      test_busy_stopping();
-      "counters_held":      test_counters_held();
-      "decode_scan":        test_decode_scan();
-      "axi_reset":          test_axi_reset();
-      "stopped_window":     test_stopped_window();
-      "long_packet":        test_long_packet();
-      default: begin
-        run_probe_test(name, known);
-        if (!known) fail($sformatf("unknown test %s", name));
-      end
-    endcase
-  endtask
-
   initial begin
-    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random_full";
-    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    rng = new(64'(seed));
-    sb = new();
-    drv_rng = new(rng.next64());
-    mon_rng = new(rng.next64());
-    axi_rng = new(rng.next64());
-    drv = new(tb_if, drv_rng, sb);
-    mon = new(tb_if, mon_rng, sb);
-    axi = new(tb_if, axi_rng);
-    regs = new(axi, sb, drv);
-    next_tag = rng.below(65536);
+    new_environment("random_full");
     check(macl_sig_config(BEAT_BYTES, CLASS0_CAPACITY, CLASS1_CAPACITY, CLASS2_CAPACITY) == 0,
           "model configuration refused");
     $display("[%s] seed %0d", test_name, seed);

@@ -16,22 +16,31 @@ signature in class order, it compares the bytes. Every event is compared in
 order with the model's on all fields, and the test fails on a missing or
 extra event, on a wrong register response, on an assertion or on a
 watchdog. A register predictor computes each AXI response from the order of
-checks of the interface specification (Section 10.2).
+checks of the interface specification (Section 10.2). It expects the
+readback registers to read 0 from reset until the first table read, and a
+table, count or seed access to be refused for BUSY while ENABLE is clear and
+a packet is still open or an event still outstanding at the response. A
+guarded access made while ENABLE is clear and neither holds fails the test,
+because the stopped state of its cycle cannot be told.
 
 The driver, monitor, master, predictor and scoreboard are classes of the
-package ``macl_sig_tb_pkg``, each in its own file in ``dv/sig/tb``. The bench
-module ``tb_sig`` holds the clock, reset, design, port checkers, the tasks
-that the tests share and the dispatcher. The tests themselves are grouped by
-subject in the files of ``dv/sig/tb/tests`` (traffic, framing and limits,
-registers, races, reset, targets and soak), which ``tb_sig`` includes.
+package ``macl_sig_tb_pkg``, each in its own file in ``dv/sig/tb``. The
+clock, the design and its connection to the bench interface, the
+construction of the classes from the test seed and the reset task are in
+``macl_sig_bench.svh``, which ``tb_sig`` and the gate bench ``tb_sig_gate``
+both include. The bench module ``tb_sig`` adds the port checkers and the
+tasks that the tests share. The tests themselves are grouped by subject in
+the files of ``dv/sig/tb/tests`` (traffic, framing and limits, registers,
+races, reset, targets and soak), which ``tb_sig`` includes, and
+``dispatch.svh`` there maps each test name to its task.
 
 Two watchdogs end a test that hangs. The first fails any test that reaches
 3,000,000 cycles (``+WATCHDOG=<cycles>`` sets another limit). The second
 fails a test once neither a payload beat is accepted nor an event is handed
 over for 20,000 cycles while events are expected, or while beats wait with
-the matcher enabled. The longest such stretch in a passing test is 359 cycles
-(``soak:202``, under heavy event backpressure), and every test reports its own
-longest stretch in its log.
+the matcher enabled. The longest such stretch in a passing test is 409 cycles
+(``soak_reset:211``, under heavy event backpressure), and every test reports
+its own longest stretch in its log.
 
 The signature sets and the tables are built in C on fixed seeds, and every
 class is built with a nonzero seed chosen by the test. The table
@@ -218,11 +227,14 @@ loads its tables through the registers.
    idle_gaps:114             Idle cycles inside packets
    backpressure:115          Random event backpressure with long stalls
    disable_reload:116        Disable in mid-packet, reload of every table, enable
-   busy_traffic:117          Every table, count and seed access while enabled with traffic: SLVERR,
-                             BUSY, traffic undisturbed
+   busy_traffic:117          A full set loaded and read back before ENABLE, then every table, count and
+                             seed access while enabled with traffic: SLVERR, BUSY, read data 0, traffic
+                             undisturbed
    busy_idle:118             The same while enabled with no traffic
    readback:119              Readback of every table kind in every class
-   register_errors:120       Every refusal of Section 10.2, strobes, W1C, unmapped addresses
+   register_errors:120       Every refusal of Section 10.2, strobes, W1C, unmapped addresses. An entry
+                             write refused for its length is followed by a read of the same entry, which
+                             must return the loaded word
    reset_traffic:121         Reset in mid-traffic, reload, traffic
    reset_first_cycle:122     An AXI access and a payload beat offered in the first cycle after reset
    random_init:123, 124      Random initial state, reset, load and traffic
@@ -242,7 +254,9 @@ loads its tables through the registers.
    readback_reset:141        Readback registers read 0 after resets in traffic and while stopped, after
                              table writes, and for each kind until its own first table read
    latency:126               Latency of every event that finds the port free (Section 5.4)
-   throughput:127            Traffic within the bound of Section 5.5 at full capacity: no intake stall
+   throughput:127            Traffic within the bound of Section 5.5 at full capacity, ending with 20
+                             runs whose events exceed their beats by exactly 16. The largest excess
+                             must be 16, and no intake stall is allowed
    records:128               Three-beat packets with two matches in the first beat
    slack_burst:129           A burst beyond the slack: intake throttled, nothing lost, full rate after
    soak:201, 202, 203        Random sets of any size in every class, from empty to full, reloaded class
@@ -275,6 +289,35 @@ with ERR_STATUS and IRQ_ENABLE in every cycle in which no register access is
 open and the prediction has held for three cycles. A round ends with ENABLE
 cleared inside a packet, sometimes set again before STOPPED rises, or with a
 stop once every event is out, where the counters must equal the model's.
+
+When a round stops with events of its traffic still to come, the event port
+is held from before the write that clears ENABLE until 1 to 3 table, count
+or seed accesses have been answered. The events cannot leave meanwhile, so
+the matcher cannot stop, and each access must be refused with SLVERR and
+BUSY, a refused read with data 0. BUSY is cleared ahead of these accesses
+and ERR_STATUS is read after them. Every round stops with its traffic still
+flowing until one such access has been made, and a soak test that ends
+without one fails. Table 6 gives the figures that the soak tests printed in
+their last run.
+
+.. table:: Table 6. Soak results
+
+   ===================  ======  ======  =============  =================  =================
+   Test                 Rounds  Resets  Stops inside   Refused while      Refused while
+                                        a packet       stopping (stops)   running
+   ===================  ======  ======  =============  =================  =================
+   soak:201             4       0       3              8 (3)              386
+   soak:202             12      0       4              8 (4)              458
+   soak:203             7       0       4              11 (4)             389
+   soak_reset:211       28      17      6              8 (7)              535
+   soak_reset:212       23      14      5              12 (7)             252
+   ===================  ======  ======  =============  =================  =================
+
+A stop with no packet open but events still outstanding also gets these
+accesses, so a test can count more such stops than stops inside a packet.
+On a copy of the register block that refused table, count and seed accesses
+only while ENABLE was set, ``soak:201`` failed at the first of these accesses
+(OKAY where SLVERR was expected).
 
 ``soak_reset`` cuts the rounds with a reset during traffic, during a table
 load, while the matcher stops, or at a random cycle. After each reset every
@@ -356,11 +399,11 @@ needs no change to them. ``tb_sig_gate`` runs one traffic test at this size
 on three seeds, first against the RTL top and then against the netlist, with
 the same seeds on both, so that a failure of the netlist alone can be told
 from one of the RTL. ``tb_sig_reset_x`` starts the netlist from unknown
-state. Table 6 lists the runs. ``make netlist`` runs all of them after the
+state. Table 7 lists the runs. ``make netlist`` runs all of them after the
 classifier's own, and ``make netlist-sig`` runs them alone. A missing
 netlist fails the target with a message.
 
-.. table:: Table 6. Layout-size and gate-level runs
+.. table:: Table 7. Layout-size and gate-level runs
 
    ==============================  =========  ==========================  ===========
    Run                             Simulator  Design                      Target
@@ -379,7 +422,8 @@ platform's cell models as they are.
 ----------------
 
 The gate bench uses the payload driver, event monitor, AXI master, register
-predictor and scoreboard of the top-level bench. Its packets fill the low
+predictor and scoreboard of the top-level bench, and includes the same
+clock, design connection and reset task. Its packets fill the low
 ``BeatBytes`` lanes of each beat, and the C model is configured to the
 layout size. The test builds a random signature set that fills every class
 to its layout capacity, checks the reset values of the registers, loads the
@@ -464,14 +508,14 @@ response and stay high. Every control output must be known in each of the
 -----------
 
 The netlist of the layout size has 100,369 standard cells, among them 14,962
-flops, and 30 RAM macros (``fakeram7_2048x39``). Table 7 gives the figures
+flops, and 30 RAM macros (``fakeram7_2048x39``). Table 8 gives the figures
 of the last run of each test on it and on the RTL top. Every run passed.
 Every event that found the port free was presented exactly 16 cycles after
 its beat, and the netlist gave the same figures as the RTL on each seed.
 Stall cycles are those of the backpressure part of phase 1. The run time is
 the simulator's CPU time.
 
-.. table:: Table 7. Layout-size and gate-level results
+.. table:: Table 8. Layout-size and gate-level results
 
    =====================  ======  =======  =======  ==========  =======  ======  =======  ========
    Run                    Events  Packets  Matches  Latencies   Beats    Stall   Cycles   Run time
@@ -485,6 +529,10 @@ the simulator's CPU time.
    sig_gate:traffic:62    2,046   609      1,437    1,457       124,772  1,241   230,435  50 s
    sig_reset_x            0       0        0        0           0        0       250      25 s
    =====================  ======  =======  =======  ==========  =======  ======  =======  ========
+
+After the clock, design connection and reset of the two benches were moved
+into one shared include, the three RTL runs were repeated and gave the same
+figures. The netlist runs were not repeated.
 
 Loading the full set takes about 74,000 cycles of each traffic run, and the
 three long packets about 98,000. Every run refused 23 accesses with no
@@ -504,13 +552,13 @@ power-on reset from random state did not show it).
 =================================
 
 Every rule of the interface specification that can be seen at the ports was
-traced to the tests whose checks fail when the design breaks it. Table 8 lists
+traced to the tests whose checks fail when the design breaks it. Table 9 lists
 the rules by section with those tests. The latency of Section 5.4 is also
 checked on every event of every test. The C model was read against Sections
 4.2, 5.2 and 5.3 and follows them, so it serves as the expected value of the
 match rule, the event order and the end event.
 
-.. table:: Table 8. Interface rules and their tests
+.. table:: Table 9. Interface rules and their tests
 
    ====================================================  =========  ==========================================
    Rule                                                  Section    Tests
@@ -562,14 +610,14 @@ FRAMING needs 2^32 events. A class with one bucket exists only at a capacity
 of 4, which ``sig_small:traffic:142`` runs in the gate bench.
 
 Tests 150 to 159 cover the rules that no earlier test would have failed on.
-Table 9 gives their stimulus and check. Each loads small sets, simulates
+Table 10 gives their stimulus and check. Each loads small sets, simulates
 fewer than 20,000 cycles and runs in under 12 seconds. The scoreboard compares
 events as values of ``macl_sig_event_t``, the type that the design also uses
 for ``evt_o``, so a wrong bit position in that type passes every test that
 compares events. For that reason ``event_layout`` checks the positions of
 Section 5.1 on the type itself.
 
-.. table:: Table 9. Tests of the interface rules
+.. table:: Table 10. Tests of the interface rules
 
    ====================  ==================================================================================
    Test                  Stimulus and check

@@ -345,7 +345,7 @@ module tb_sig;
 
   // Every guarded access once for every class, each refused while enabled.
   // Staging registers are changed first, so a refused write that went
-  // through would show in readback and in the match_count.
+  // through would show in readback and in the matches.
   task automatic guarded_accesses();
     bit [31:0] data;
 
@@ -391,7 +391,7 @@ module tb_sig;
     readback_sample(6);
   endtask
 
-  // Packet of 'a' bytes, which match_count at every offset for the run set
+  // Packet of 'a' bytes, which matches at every offset for the run set
   function automatic macl_sig_packet run_packet(int length);
     byte unsigned bytes[$];
 

@@ -227,7 +227,7 @@ task automatic test_register_errors();
   for (int c = 0; c < NUM_CLASSES; c++) regs.check_reg(REG_CAPACITY0 + 12'(4 * c));
   regs.check_reg(REG_ID);
 
-  // the set still match_count after the refusals
+  // the set still matches after the refusals
   for (int c = 0; c < NUM_CLASSES; c++) begin
     s_reload_seed(c);
   end

@@ -135,7 +135,7 @@ task automatic test_random_init();
   enable_matcher();
   random_traffic(150, 1, 300);
   drain();
-  check(sb.match_count == 0, "match_count with every count 0");
+  check(sb.match_count == 0, "matches with every count 0");
   stop_matcher();
   load_random_full();
   random_traffic(100, 1, 300);

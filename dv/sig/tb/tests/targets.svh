@@ -50,7 +50,7 @@ task automatic test_throughput();
   measured_run("throughput", 1, 1, SPEC_SLACK);
 endtask
 
-// The review's case: three-beat packets with two match_count in the first beat
+// The review's case: three-beat packets with two matches in the first beat
 // and one two beats later, between packets without a match (finding 2)
 task automatic test_records();
   byte unsigned bytes[$];

@@ -261,7 +261,7 @@ task automatic test_idle_gaps();
   drain();
 endtask
 
-// Random event backpressure with dense match_count
+// Random event backpressure with dense matches
 task automatic test_backpressure();
   load_random_full();
   mon.ready_percent = 50;

@@ -366,7 +366,10 @@ beat that yields no event writes no record. A beat is accepted only while a
 credit shows room in the FIFO for it and for every beat already in flight, so
 event backpressure stops intake and never stretches the latency of
 Section 5.4. The FIFO holds 32 records, 16 more than the beats that can be in
-flight, which gives the slack of Section 5.5.
+flight, which gives the slack of Section 5.5. A record leaves the FIFO when
+the last of its events is presented on the event port. With the port held
+low, the FIFO can therefore hold 32 records beside the event that waits at
+the port.
 
 9. Registers
 ============

@@ -368,8 +368,9 @@ ports, against a reference model of the registers written from Sections 3.2,
 taken in reset, one response per request, stable responses, the order of
 service and a response bound) are proved complete. The refusals and read
 data, the control outputs, the table command and readback, the sticky errors
-with the interrupt, and the counters are proved bounded, at depths 10 to 14
-from reset. "Signature Matcher Formal Proofs of the Register Block" gives the
+with the interrupt, and the counters, their wrap at 2^32 included, are proved
+complete by induction, with invariants that tie the block's registers to the
+model. "Signature Matcher Formal Proofs of the Register Block" gives the
 assumptions, the depths, the mutated netlists that the proofs caught, the
 limits and the wording that the proofs propose where the specification is
 open. The checker of these proofs, with its reference model, is bound into
@@ -611,11 +612,11 @@ of 4, which ``sig_small:traffic:142`` runs in the gate bench.
 
 Tests 150 to 159 cover the rules that no earlier test would have failed on.
 Table 10 gives their stimulus and check. Each loads small sets, simulates
-fewer than 20,000 cycles and runs in under 12 seconds. The scoreboard compares
-events as values of ``macl_sig_event_t``, the type that the design also uses
-for ``evt_o``, so a wrong bit position in that type passes every test that
-compares events. For that reason ``event_layout`` checks the positions of
-Section 5.1 on the type itself.
+fewer than 20,000 cycles and runs in under 12 seconds. The event monitor
+decodes ``evt_o`` at the bit positions of Section 5.1 and the scoreboard takes
+the expected fields from the model, so a wrong bit position in the package
+type fails every test that compares events. ``event_layout`` also checks the
+positions on the type itself.
 
 .. table:: Table 10. Tests of the interface rules
 
@@ -660,3 +661,43 @@ Two of these tests were also run against faults planted in a copy of the
 design package. With the record FIFO one entry shallower, ``exact_slack``
 stalls intake while ``throughput`` and ``records`` pass. With two event fields
 swapped, ``event_layout`` fails while ``framing`` passes.
+
+Tests 160 to 166 were written from the interface specification and the top
+level's ports alone, as probes of rules that the earlier tests check weakly.
+Their checks are computed from the packet, the model or the register rules of
+Section 9, never from the design's output. Table 11 gives their stimulus and
+check.
+
+.. table:: Table 11. Specification probes
+
+   ====================  ==================================================================================  ================
+   Test                  Stimulus and check                                                                  Sections
+   ====================  ==================================================================================  ================
+   framing_kinds:160     Non-last beats with keep 0, one keep bit clear or random keep, last beats with a    4.1, 4.2, 5.1,
+                         gap or a run not starting at byte 0, two error beats, an error beat before an       5.3, 10.1
+                         empty last beat. Tag, matches only before the first error beat and in delivered
+                         bytes, order, and the end event's length, count and flags. Every signature
+                         planted before the error is found
+   framing_long:161      Last beats with keep 0x80, 0x40 and 0xC1 after 65,528 bytes, error beats at         4.2, 10.1
+                         offset 66,000 and in the first beat, empty last beats after 65,536 and 65,528
+                         bytes. Length from the highest keep bit, both flags together, matches up to
+                         offset 65,534 only
+   enable_pulse:162      ENABLE set and cleared in adjacent writes 0 to 5 cycles apart with packets waiting  4.3, 8.1
+                         and events held. A packet started in the pulse is taken whole and none starts
+                         after the B response of the clear. STATUS 0 and COUNT0 refused while events wait
+   enable_race:163       A CTRL write and a read of CTRL, STATUS or COUNT0 offered on their own channels at  8.1, 9.1
+                         12 offset patterns. Order of B and R as Section 9.1 gives it, read value and any
+                         BUSY refusal on the side of the write it was served on
+   axi_overlap:164       900 writes and 900 reads from independent AW, W and AR processes with gaps and B    9.1, 9.2, 10.2
+                         and R stalls of up to 30 cycles, random strobes, read-only and unmapped addresses.
+                         One response per request in order, decode outcome, read value held between AR and
+                         R, every answer within 8 cycles
+   count_strobes:165     Seeds, counts, class-0 pilots and entries written one byte lane at a time with      6.3, 9.1, 9.2
+                         random data in the lanes not strobed. Count refusals by strobed high lanes only,
+                         then lookups against the model
+   record_hold:166       Event port held low from an empty pipeline, inside a packet with events in every    5.5, 8.2
+                         beat, and in mid-traffic. Exactly 32 records held beside the event at the port,
+                         and every event correct after holds of 100 to 5,000 cycles
+   ====================  ==================================================================================  ================
+
+No fault was planted to show that the probes fail on a faulty design.

@@ -87,7 +87,7 @@ rows each take a slot of that jobserver as one frees up, the longest proofs
 and the largest benches first, and coverage starts once the tests are done.
 Without `-j`, `make test`, `make formal` and `make mutants` still use every
 core. Tools: Verilator 5.052 (with verilator_coverage), slang, Yosys
-with read_slang, SymbiYosys with yices, eqy, g++ and Python 3. `make synth`,
+with read_slang, SymbiYosys with yices, bitwuzla and boolector, eqy, g++ and Python 3. `make synth`,
 `make pnr` and `make netlist` run the OpenROAD flow for ASAP7 outside CI,
 with `FLOW_HOME` pointing to the flow.
 
@@ -228,28 +228,30 @@ Features:
 ### Measured results of the signature matcher
 
 Every figure below was measured by the target named in its row, on the
-shipped build (8-byte beats, capacities 1,024, 2,048 and 1,024).
+shipped build (8-byte beats, capacities 1,024, 2,048 and 1,024) where the row
+names no other size.
 
 | Figure | Target | Measured | Measured by |
 |--------|--------|----------|-------------|
-| Latency from the accepted beat to its event, port free | exactly 16 cycles (at most 16) | 16 for every such event in every test, for example 771 events in sig:latency and 1,112 in sig:throughput | make test (sig:latency:126, sig:throughput:127) |
-| Intake rate within the throughput bound, full capacity | one beat per cycle, no intake stall | 11,932 beats in 11,932 cycles, no stall (largest event excess over a run of beats 2); three-beat packets with two matches in the first beat, 1,200 beats in 1,200 cycles | make test (sig:throughput:127, sig:records:128) |
+| Latency from the accepted beat to its event, port free | exactly 16 cycles (at most 16) | 16 for every such event in every test, for example 771 events in sig:latency and 1,161 in sig:throughput | make test (sig:latency:126, sig:throughput:127) |
+| Intake rate within the throughput bound, full capacity | one beat per cycle, no intake stall | 12,525 beats in 12,525 cycles, no stall, with runs whose events exceed their beats by exactly the slack of 16; three-beat packets with two matches in the first beat, 1,200 beats in 1,200 cycles | make test (sig:throughput:127, sig:records:128) |
 | Burst beyond the slack of 16 events (24 events a beat) | intake throttled, nothing lost | first stall after 33 beats, 100 beats in 1,623 cycles with the event port busy 2,376 of 2,441 cycles, every event matched the model, then one beat per cycle again | make test (sig:slack_burst:129) |
 | Capacity | 4,096 signatures, every class full, random and structured | random, 4-byte counter, ASCII number and shared-prefix sets at full capacity in every class built with the first seed and matched the model | make test (sig:random_full:101, sig:structured_*:102-104, sig_model:selftest:1) |
-| Tests of the matcher | every test passes | 95 on the CI test list (41 top-level, among them 5 soak runs of 90,000 cycles mixing reloads, traffic, register accesses and resets; 52 unit and checker bench tests; the layout-size traffic test; the C model self-test), all passed in the final `.ci/run` | make test |
-| Mutants of the matcher | 30 rows, every row killed, equivalent or waived (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy (s22), 1 waived (s26), in the final `.ci/run` | make mutants |
+| Tests of the matcher | every test passes | 117 on the CI test list (60 top-level, among them 5 soak runs of 90,000 cycles mixing reloads, traffic, register accesses, stops and resets, and 7 specification probes; 52 unit and checker bench tests; 4 traffic runs of the gate bench at the layout size and at capacities 4, 8 and 4; the C model self-test), all passed in the final `.ci/run` | make test |
+| Mutants of the matcher | 30 rows, every row killed, equivalent or waived (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy (s22), 1 waived (s26), in the final `.ci/run`. s4, s19 and s40, killed by their unit benches, are proved equivalent to the matcher at the ports of `macl_sig_top` at the formal size | make mutants |
 | Line coverage of `rtl/sig` | 90 % per unit | 100 % in every unit (546 of 546 lines), final `.ci/run` | make coverage |
 | Branch coverage of `rtl/sig` | 90 % per unit | 100 % in every unit (198 of 198 branches) | make coverage |
 | Cover bins of the test plan | every bin hit | 83 of 83, same run | make coverage |
 | Event flow proof, formal size | complete | order, one end event per packet, credits, latency of 16 and progress proved by k-induction (k = 1, base depth 4); cover run to depth 40 | make formal |
-| Lookup path proofs, 2-byte beats, capacities 8, 16 and 8 | complete, or bounded with the depth stated | index (latency, count gating, index below the count, pilot broadcast and readback) by k-induction (k = 6) and its formula bounded at depth 12; verify (hit exactly on a length and byte match, ID, latency, broadcast, readback) by k-induction (k = 4); hash against the specification's function bounded at depth 6 per lane and class, with its cut points proved apart; all 12 passed in the final `.ci/run` | make formal |
+| Lookup path proofs, 2-byte beats, capacities 8, 16 and 8 | complete, or bounded with the depth stated | all 7 complete: index (latency, count gating, index below the count, pilot broadcast and readback) by k-induction (k = 6) and its formula by induction (k = 1); verify (hit exactly on a length and byte match, ID, latency, broadcast, readback) by k-induction (k = 4); hash against the specification's function in every lane and class and its two column proofs by k-induction (k = 2), with the MixColumns words and the second S-box layer cut and proved apart; about 5 minutes of CPU | make formal |
+| Register block proofs | complete | all 6 complete: AXI4-Lite handshakes and responses by abc pdr; reads, outputs, table commands, errors and counters (the wrap at 2^32 included) by induction (k = 1) with bitwuzla, closed by invariants on the block's registers; cover run to depth 12; about 130 s of CPU | make formal |
 | Setup at WC, 533 MHz, before placement | 0 ps or more | +59.7 ps, no violating endpoint, worst path from a window register through the class-2 CRC, the seed and the field inverse to the H2 register (25 cells) | make synth TOP=sig |
 | Hold at BC before placement | 0 ps or more | -42.3 ps on 8,855 endpoints with ideal clocks, left to hold repair after clock tree synthesis | make synth TOP=sig |
 | Standard cells and macros | none | 426,314 cells (53,955 um2), 120 fakeram7_2048x39 (406,437 um2): 112 for the entry tables, 8 for the class-1 pilot tables. With table S-boxes the block had 560,803 cells (66,294 um2) | make synth TOP=sig |
 | Setup at WC / hold at BC before placement, layout size (2-byte beats, capacities 256, 2,048 and 256) | 0 ps or more | +311.4 ps (window register through the class-2 CRC, seed and field inverse to the H2 register, 26 cells) / -42.3 ps on 5,255 endpoints, left to hold repair after clock tree synthesis | make synth TOP=sig SIZE=layout |
 | Cells and macros at the layout size | none | 100,369 cells (14,380 um2), 30 fakeram7_2048x39 (101,609 um2) | make synth TOP=sig SIZE=layout |
 | Gate-level reset from X, synthesized layout-size netlist | every control output known and low through reset | passed: ID read in the first cycle after reset answered 0x4D530100, eight registers at their reset values, pay_ready_o high in the cycle after the B response of ENABLE | make netlist (netlist-sig-reset) |
-| Gate-level traffic test, synthesized layout-size netlist | every event matches the model, latency 16 | passed: 1,334 events (400 packets, 934 matches in every class and lane) matched the C model in order, 843 events that found the port free all at 16 cycles, 1,048 stall cycles under event backpressure | make netlist (netlist-sig-traffic) |
+| Gate-level traffic test, synthesized layout-size netlist | every event matches the model, latency 16 | passed on seeds 60, 61 and 62: 2,003, 2,100 and 2,046 events (607 to 609 packets, 1,396 to 1,491 matches in every class and lane) matched the C model in order, every event that found the port free at 16 cycles, under event backpressure, with two resets in mid-traffic, refused register accesses and packets past 65,535 bytes. Run before the bench's set-up moved into the include it shares with the top-level bench; the RTL runs of the same seeds (sig_layout:traffic) give the same figures after the move | make netlist (netlist-sig-traffic) |
 | Table memory | 5.3 Mbit | 5,226,496 logical bits: entry tables 5,152,768 (8 copies), class-1 pilots 65,536 (8 copies), class-0 and class-2 pilots 8,192 in flip-flops (one array each with 8 read ports). The macros hold 9,584,640 bits, 54 % used | make synth TOP=sig |
 
 The worst setup path of each stage of the matcher's shipped build at WC
@@ -376,34 +378,28 @@ CI and be reported as a known failure. That list is empty.
   composite-field circuits of about 220 to 300 cells each, where the
   synthesis maps them for speed, several times the gate count of the
   published circuit.
-- The matcher's hold at BC before placement fails by -42.3 ps on 8,851
+- The matcher's hold at BC before placement fails by -42.3 ps on 8,855
   endpoints with ideal clocks, the same case as the classifier's, left to
   hold repair after clock tree synthesis.
-- The matcher's register block is checked in simulation against the model
-  and the specification, not proved. Of the lookup path proofs, the index
-  and verify properties are complete by k-induction, but the index formula
-  (depth 12) and the hash (depth 6, one lane and class per proof, with the
-  MixColumns words and the second S-box layer cut and proved apart) are
-  bounded proofs at the formal size of 2-byte beats and capacities of 8, 16
-  and 8.
-- Four mutant rows of the matcher (s4 in the front end, s19 in verify, s23
-  and s40 in the index) escape every top-level test tried on them, the soak
-  tests and the layout-size traffic test included, and are killed only by
-  their unit benches.
+- Three mutant rows of the matcher (s4 in the front end, s19 in verify, s40
+  in the index) change nothing at the ports of `macl_sig_top`, as proved at
+  the formal size (`dv/mutants/README.rst`, Section 8.5), so only their unit
+  benches kill them. The proofs were not run at the shipped size, and each
+  takes 7 to 10 minutes of CPU in `make mutants`.
+- Some reset tests of the matcher check less than their names suggest. The
+  front end's unit tests `frontend:reset:7` and `:8` apply resets at random
+  but neither count them nor require one inside a packet, and
+  `sig:reset_traffic:121` requires traffic at the reset but not an open
+  packet. The soak tests with resets count resets and stops inside packets.
+- The specification probes (`sig:framing_kinds:160` to `sig:record_hold:166`)
+  were not run against planted faults, so their power to fail is shown only
+  by their checks, not by a caught fault.
 - The 1,024-deep entry tables fill half of each 2,048-word macro, so the
   matcher's 120 macros hold 9.6 Mbit for 5.2 Mbit of tables.
 - The matcher's top-level bench repeats about 40 lines of the classifier
-  bench's AXI4-Lite master and interface, its gate-level bench repeats part
-  of the top-level bench's set-up, the index and verify unit benches share
-  their table-port driver, and the index and verify lookup proofs share the
-  shape of their table trackers. The matcher's macro placement script
-  repeats about 30 lines of the stride bank's. They were not merged into
-  common libraries, because the classifier's benches and scripts are part of
-  its release.
-- The matcher's gate-level traffic test covers loading, traffic in every
-  class and lane, framing errors and event backpressure, but not a reset in
-  mid-traffic, packets past 65,535 bytes or refused register accesses, and
-  it runs one seed in `make netlist`.
-- The register block of the matcher gives some widths as literals (the
-  capacity check, the class tables, the strobes and the response codes)
-  where the house style wants named ones (design review, row 8).
+  bench's AXI4-Lite master and interface, and the index and verify lookup
+  proofs share the shape of their table trackers. The matcher's macro
+  placement script repeats about 30 lines of the stride bank's. They were not
+  merged into common libraries, because the classifier's benches and scripts
+  are part of its release. The duplicates check reads no `.svh` file, so the
+  bench includes were compared by eye.

@@ -86,11 +86,11 @@ names are bench:test:seed as registered in the make fragments.
        least two cycles before the earliest ENABLE write
        can take effect, and counts change only while
        stopped, so no lookup sees a stale count.
-   11  A reset in mid-packet with random initial state.    None      None needed. Only the datapath and these qualified  frontend:reset:7 and :8,
-       The front end does not reset the first, last and              flags are left without reset.                       sig:reset_traffic:121, sig:random_init:123 and
-       keep flags of stage I0, but it reads them only                                                                    :124.
-       under the beat valid, which is reset, and the
-       first beat after reset starts a packet and clears
+   11  A reset in mid-packet with random initial state.    None      None needed. Only the datapath and these qualified  frontend:reset:7 and :8 (at least 20 resets
+       The front end does not reset the first, last and              flags are left without reset.                       inside a packet at each width),
+       keep flags of stage I0, but it reads them only                                                                    sig:reset_traffic:121 (at least 2 of its 3
+       under the beat valid, which is reset, and the                                                                     resets inside a packet), sig:random_init:123
+       first beat after reset starts a packet and clears                                                                 and :124.
        the history.
    ==  ==================================================  ========  ==================================================  ==============================================
 

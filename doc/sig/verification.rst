@@ -75,7 +75,9 @@ ones with their own references.
    sig_events_small   tb_sig_events       Formal                      As sig_events
    hash               tb_sig_hash         Shipped and formal          Hashes of every lane and class against a C
                                                                       implementation of Section 6.2
-   frontend           tb_sig_frontend     Shipped and formal          Windows, valid lengths, context, credits
+   frontend           tb_sig_frontend     Shipped and formal          Windows, valid lengths, context, credits. The
+                                                                      reset tests fail with fewer than 20 resets
+                                                                      inside a packet at either width
    sig_flow           tb_sig_flow         Formal                      Flow checker on front end and events
    sig_flow_full      tb_sig_flow         Shipped                     As sig_flow
    sig_small          tb_sig_gate         Capacities 4, 8 and 4,      Traffic test of Section 6.2 on seed 142, with
@@ -235,7 +237,8 @@ loads its tables through the registers.
    register_errors:120       Every refusal of Section 10.2, strobes, W1C, unmapped addresses. An entry
                              write refused for its length is followed by a read of the same entry, which
                              must return the loaded word
-   reset_traffic:121         Reset in mid-traffic, reload, traffic
+   reset_traffic:121         Three resets in mid-traffic, reload, traffic. Two resets wait for an open
+                             packet, and the test fails unless at least two fall inside a packet
    reset_first_cycle:122     An AXI access and a payload beat offered in the first cycle after reset
    random_init:123, 124      Random initial state, reset, load and traffic
    irq_counters:125          Interrupt edges, mask, PACKETS, MATCHES and FRAMING against the model

@@ -42,22 +42,40 @@ task automatic reload_after_reset();
   enable_matcher();
 endtask
 
-// Reset in mid-traffic, twice
+// Reset in mid-traffic, three times
 task automatic test_reset_traffic();
+  int unsigned open_resets;
+  realtime     delay;
+
   load_random_full();
+  open_resets = 0;
   for (int round = 0; round < 3; round++) begin
     mon.ready_percent = (round == 1) ? 30 : 90;
     random_traffic(200, 1, 300);
     wait_cycles(rng.range(1500, 5000));
     check(!drv.idle() || drv.presenting, "traffic ended prior the reset");
-    $display("[%s] reset with %0d events outstanding and %0d packets waiting", test_name,
-             sb.outstanding(), drv.q.size());
+
+    // The packet state is sampled at the instant the reset is asserted, after
+    // the driver has seen the beat taken at that edge. Rounds 0 and 2 wait for
+    // an open packet, round 1 resets wherever the traffic stands.
+    delay = rng.range(1, 4);
     @(posedge clk_i);
-    apply_reset(rng.range(1, 6), rng.range(1, 4));
+    #(delay);
+    for (int n = 0; round != 1 && n < 1000 && !drv.in_packet; n++) begin
+      @(posedge clk_i);
+      #(delay);
+    end
+    if (drv.in_packet) open_resets++;
+    $display("[%s] reset with %0d events outstanding and %0d packets waiting, %s", test_name,
+             sb.outstanding(), drv.q.size(), drv.in_packet ? "inside a packet" : "between packets");
+    apply_reset(rng.range(1, 6), 0);
+
     drv.check_closed = 1;
     check_reset_values();
     reload_after_reset();
   end
+  $display("[%s] %0d of 3 resets inside a packet", test_name, open_resets);
+  check(open_resets >= 2, "fewer than 2 resets inside a packet");
   random_traffic(100, 1, 300);
   drain();
 endtask

@@ -16,6 +16,7 @@ module tb_sig_frontend_harness
 );
 
   localparam int unsigned WindowBytes = HIST_BYTES + BeatBytes;
+  localparam int unsigned MinResetsInside = 20;
   localparam int unsigned NumLongLengths = 5;
   localparam int unsigned LongLengths[NumLongLengths] = '{
       MAX_PACKET_BYTES - 1,
@@ -91,6 +92,8 @@ module tb_sig_frontend_harness
   int                      drained_beats = 0;
   int                      starved_cycles = 0;
   int                      exhausted_cycles = 0;
+  int                      resets = 0;
+  int                      resets_inside = 0;
 
   // packet at the intake
   bit                      in_packet;
@@ -317,6 +320,8 @@ module tb_sig_frontend_harness
     end else if (reset_percent != 0 && $urandom_range(999) < reset_percent) begin
       rst_n      = 1'b0;
       reset_left = $urandom_range(1, 3);
+      resets++;
+      if (in_packet) resets_inside++;
       source.delete();
       pay_valid = 1'b0;
     end
@@ -448,10 +453,16 @@ module tb_sig_frontend_harness
       errors++;
       $display("ERROR %0d-byte beats: credits never ran out", BeatBytes);
     end
+    if (test == "reset" && resets_inside < MinResetsInside) begin
+      errors++;
+      $display("ERROR %0d-byte beats: %0d resets inside a packet, expected at least %0d",
+               BeatBytes, resets_inside, MinResetsInside);
+    end
     $display("%0d-byte beats: %0d long packets, %0d oversize ends, %0d framing ends", BeatBytes,
              long_packets, oversize_ends, framing_ends);
     $display("%0d-byte beats: %0d beats after disable, %0d starved and %0d exhausted cycles",
              BeatBytes, drained_beats, starved_cycles, exhausted_cycles);
+    $display("%0d-byte beats: %0d resets, %0d inside a packet", BeatBytes, resets, resets_inside);
     done_o = 1'b1;
   end
 

@@ -386,11 +386,6 @@ CI and be reported as a known failure. That list is empty.
   the formal size (`dv/mutants/README.rst`, Section 8.5), so only their unit
   benches kill them. The proofs were not run at the shipped size, and each
   takes 7 to 10 minutes of CPU in `make mutants`.
-- Some reset tests of the matcher check less than their names suggest. The
-  front end's unit tests `frontend:reset:7` and `:8` apply resets at random
-  but neither count them nor require one inside a packet, and
-  `sig:reset_traffic:121` requires traffic at the reset but not an open
-  packet. The soak tests with resets count resets and stops inside packets.
 - The specification probes (`sig:framing_kinds:160` to `sig:record_hold:166`)
   were not run against planted faults, so their power to fail is shown only
   by their checks, not by a caught fault.

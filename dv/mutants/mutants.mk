@@ -33,9 +33,12 @@ endif
 # Each s*.sby proof in dv/sig/mutants/eqy compares a copy of the RTL with its
 # row applied against the unmutated tree. The copy and the file lists of both
 # trees go to the build folder. make mutants runs the proofs before the rows
-# and stops when one fails.
+# and stops when one fails. The rows of these proofs name the unit test that
+# kills them. A row that names its sby proof is run by mutants.py instead.
 SIG_MUTANT_TABLE  := dv/sig/mutants/mutants.tsv
-SIG_PORT_PROOFS   := $(basename $(notdir $(wildcard dv/sig/mutants/eqy/s*.sby)))
+SIG_PROOF_ROWS    := $(shell awk -F'\t' '$$6 ~ /^sby:/ { print $$1 }' $(SIG_MUTANT_TABLE))
+SIG_PORT_PROOFS   := $(filter-out $(SIG_PROOF_ROWS), \
+                       $(basename $(notdir $(wildcard dv/sig/mutants/eqy/s*.sby))))
 PORT_PROOF_OUT     = $(abspath $(BUILD))/mutants/port_proofs
 PORT_PROOF_TIMEOUT ?= 900
 

@@ -11,6 +11,7 @@ import os
 import re
 import select
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -204,10 +205,25 @@ def build_bench(copy, bench, jobs):
     return None if built.returncode == 0 else "does not build"
 
 
-def prove(row, copy, block):
-    """Run the row's eqy script on gold and the mutated copy."""
+def run_proof(command, copy, log):
+    """Run one proof tool in the copy; return its return code, or None past the limit."""
+    environment = dict(os.environ, TMPDIR="/tmp")
+    with open(log, "w") as output:
+        process = subprocess.Popen(command, cwd=copy, stdout=output, stderr=subprocess.STDOUT,
+                                   env=environment, start_new_session=True)
+        try:
+            return process.wait(timeout=PROOF_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            # Kill the whole group, because the solvers run as child processes
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def prove(row, copy, block, log):
+    """Run the row's eqy or sby script on gold and the mutated copy."""
     path = row[1]
-    proof = row[5].split(":", 1)[1].strip()
+    tool, proof = (part.strip() for part in row[5].split(":", 1))
     config = open(proof).read().replace("@ROOT@", os.getcwd())
     config = config.replace("@GOLD@", os.path.abspath(path))
     config = config.replace("@GATE@", os.path.abspath(os.path.join(copy, path)))
@@ -215,12 +231,23 @@ def prove(row, copy, block):
         listing = os.path.join(copy, tag.strip("@").lower() + ".f")
         open(listing, "w").write("\n".join(file_list(base, block["list"])) + "\n")
         config = config.replace(tag, os.path.abspath(listing))
-    open(os.path.join(copy, "proof.eqy"), "w").write(config)
-    try:
-        proved = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=copy, capture_output=True,
-                                timeout=PROOF_TIMEOUT).returncode == 0
-    except subprocess.TimeoutExpired:
-        return "TIMEOUT", f"eqy ran past {PROOF_TIMEOUT} s"
+    open(os.path.join(copy, "proof." + tool), "w").write(config)
+    if tool == "eqy":
+        code = run_proof(["eqy", "-f", "proof.eqy"], copy, log)
+        proved = code == 0
+    else:
+        code = run_proof(["sby", "-f", "--prefix", "proof", "proof.sby"], copy, log)
+        # Every task of the script must report PASS. A task folder without a
+        # status file means the task never finished.
+        section = re.search(r"^\[tasks\]\n(.*?)(?=^\[|\Z)", config, re.M | re.S)
+        lines = section.group(1).splitlines() if section else []
+        tasks = [task for line in lines for task in line.split("#")[0].split(":")[0].split()]
+        folders = ["proof_" + task for task in tasks] or ["proof"]
+        status = [os.path.join(copy, folder, "status") for folder in folders]
+        proved = code == 0 and all(
+            os.path.exists(each) and open(each).read().split()[:1] == ["PASS"] for each in status)
+    if code is None:
+        return "TIMEOUT", f"{tool} ran past {PROOF_TIMEOUT} s"
     return ("EQUIVALENT", proof) if proved else ("SURVIVED", f"{proof} fails")
 
 
@@ -266,10 +293,10 @@ def run_row(row, build, jobs, block):
                            capture_output=True, text=True)
     if slang.returncode != 0:
         outcome = "BROKEN", "slang rejects it"
-    elif test.startswith("eqy:"):
+    elif test.startswith(("eqy:", "sby:")):
         start = time.time()
-        outcome = prove(row, copy, block)
-        times["eqy"] = time.time() - start
+        outcome = prove(row, copy, block, os.path.join(build, f"{ident}_proof.log"))
+        times[test[:3]] = time.time() - start
     else:
         bench = test.split()[0].split(":")[0]
         start = time.time()
@@ -372,7 +399,7 @@ def run(tree_build, only, parallel, jobs):
     slots = Slots(parallel)
     order = sorted(tests, key=lambda bench: bench not in TOP_LEVEL)
     ordered = sorted(rows, key=lambda row: (row[5].split(":")[0] not in TOP_LEVEL,
-                                            not row[5].startswith("eqy:")))
+                                            not row[5].startswith(("eqy:", "sby:"))))
     with concurrent.futures.ThreadPoolExecutor(max(1, len(order) + len(ordered))) as pool:
         built = threading.Condition()
         done = {}
@@ -413,7 +440,8 @@ def run(tree_build, only, parallel, jobs):
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             (outcome, detail), times = future.result()
-            named = row[5].split() if outcome in ("KILLED", "SURVIVED") else []
+            proof = row[5].startswith(("eqy:", "sby:"))
+            named = row[5].split() if outcome in ("KILLED", "SURVIVED") and not proof else []
             if any(baseline.get(test) != "PASS" for test in named):
                 outcome, detail = "NOBASE", f"{row[5]} fails on the unmutated tree"
             counts[outcome] = counts.get(outcome, 0) + 1

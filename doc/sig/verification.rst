@@ -703,4 +703,53 @@ check.
                          and every event correct after holds of 100 to 5,000 cycles
    ====================  ==================================================================================  ================
 
-No fault was planted to show that the probes fail on a faulty design.
+Each probe was also run against copies of the RTL with one line changed.
+These are deliberate test faults, applied to copies of the tree in a build
+folder, and are not part of the product. Every copy was built as the ``sig``
+bench with assertions on and run on the probe's own seed. Where a checker
+bound into the bench stopped the run first, the run was repeated with the
+Verilator error limit raised, so that the probe's own check could be seen.
+Table 12 gives the faults and the first failure that each run reported.
+
+.. table:: Table 12. Faults planted against the probes
+
+   ====================  =================================================  ===========================================================
+   Probe                 Fault (file and line)                              Result
+   ====================  =================================================  ===========================================================
+   framing_kinds:160     A last beat counts as contiguous whenever byte 0   Killed. ``EventInOrder_A`` fires first. The probe then reports
+                         is kept, so a keep gap is not flagged              the end event of packet 4 with framing 0, expected 1
+                         (``macl_sig_frontend.sv`` line 125)
+   framing_long:161      Oversize from 65,535 bytes instead of 65,536       Killed by the probe: end event of packet 2 with length
+                         (``macl_sig_frontend.sv`` line 160)                65,535 and oversize 1, expected oversize 0
+   enable_pulse:162      ``enable_o`` held high while any B response is     Killed by the bench's closed-port check in the set-up writes,
+                         presented (``macl_sig_csr.sv`` line 307)           before the pulses: ``pay_ready_o`` high at edge 10 while
+                                                                            stopped
+   axi_overlap:164       A read waits while either half of a write is       Killed. ``ReadFirst_A`` of the bound register checker fires
+                         held, not only both (``macl_sig_csr_axi.sv``       first. The probe then reports read 3 taken between AW and W
+                         line 135)                                          of write 3, but B ahead of R
+   count_strobes:165     Count range checked on the low ``SIZE_W`` bits     Killed by the probe: write 040 data 42fe682a strb 4, resp 0,
+                         of the merged word, so a nonzero strobed high      expected SLVERR
+                         lane is accepted (``macl_sig_csr.sv`` line 259)
+   record_hold:166       ``RECORD_DEPTH`` 33 instead of 32                  Survived. The bench imports ``RECORD_DEPTH`` from the design
+                         (``macl_sig_pkg.sv`` line 16)                      package, so its expected count moved with the fault
+   record_hold:166       One credit fewer than ``RecordDepth``              Killed. ``CreditsConserved_A`` of the bound flow checker fires
+                         (``macl_sig_frontend.sv`` line 48)                 first. The probe then reports 31 records held with the event
+                                                                            port low, expected 32
+   ====================  =================================================  ===========================================================
+
+Some earlier tests were run on the same copies. The count fault passes
+``register_errors``, ``readback``, ``busy_idle``, ``decode_scan`` and
+``partial_sets``, so ``count_strobes`` is the only test known to fail on it.
+The read order fault fails ``enable_race`` and ``split_write`` and passes
+``register_errors``, ``stopped_window`` and ``axi_reset``. The keep gap fault
+fails ``framing`` and ``framing_clear`` and passes ``keep_lanes`` and
+``short_packets``. The oversize fault fails ``oversize`` and passes
+``long_packet`` and ``framing``. The credit fault fails ``exact_slack``,
+``records``, ``slack_burst`` and ``throughput``. The ENABLE fault fails
+``enable_race``, ``disable_reload``, ``busy_stopping``, ``stopped_rise`` and
+``counters_held`` in the same way, so it shows the closed-port check rather
+than the pulse check of ``enable_pulse``. The full suite was not run against
+any copy.
+
+An unchanged copy, built the same way, passed all seven probes.
+``enable_race`` was given no fault of its own.

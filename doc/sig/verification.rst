@@ -730,8 +730,9 @@ Table 12 gives the faults and the first failure that each run reported.
    count_strobes:165     Count range checked on the low ``SIZE_W`` bits     Killed by the probe: write 040 data 42fe682a strb 4, resp 0,
                          of the merged word, so a nonzero strobed high      expected SLVERR
                          lane is accepted (``macl_sig_csr.sv`` line 259)
-   record_hold:166       ``RECORD_DEPTH`` 33 instead of 32                  Survived. The bench imports ``RECORD_DEPTH`` from the design
-                         (``macl_sig_pkg.sv`` line 16)                      package, so its expected count moved with the fault
+   record_hold:166       ``RECORD_DEPTH`` 33 instead of 32                  Survived while the bench took ``RECORD_DEPTH`` from the design
+                         (``macl_sig_pkg.sv`` line 16)                      package. With the specified 32 as its own constant, killed:
+                                                                            33 records held with the event port low, expected 32
    record_hold:166       One credit fewer than ``RecordDepth``              Killed. ``CreditsConserved_A`` of the bound flow checker fires
                          (``macl_sig_frontend.sv`` line 48)                 first. The probe then reports 31 records held with the event
                                                                             port low, expected 32

@@ -54,6 +54,7 @@ package macl_sig_tb_pkg;
   // Specified figures
   localparam int unsigned SPEC_LATENCY = 16;
   localparam int unsigned SPEC_SLACK = 16;
+  localparam int unsigned SPEC_RECORD_DEPTH = 32;
 
   localparam int unsigned CAPACITY[NUM_CLASSES] = '{
       CLASS0_CAPACITY,

@@ -182,12 +182,12 @@ task automatic probe_hold_check(string what);
     low = (tb_if.pay_ready_o === 1'b0) ? low + 1 : 0;
     @(posedge clk_i);
   end
-  if (probe_records_held() != RECORD_DEPTH || tb_if.pay_ready_o !== 1'b0 ||
+  if (probe_records_held() != SPEC_RECORD_DEPTH || tb_if.pay_ready_o !== 1'b0 ||
       tb_if.pay_valid_i !== 1'b1) begin
     port_errors++;
     $display(
         "[%0t] CREDIT ERROR: %s: %0d records held with the event port low, expected %0d, pay_ready_o %b pay_valid_i %b",
-        $time, what, probe_records_held(), RECORD_DEPTH, tb_if.pay_ready_o, tb_if.pay_valid_i);
+        $time, what, probe_records_held(), SPEC_RECORD_DEPTH, tb_if.pay_ready_o, tb_if.pay_valid_i);
   end
   $display("[%s] %s: %0d records held, %0d events waiting", test_name, what, probe_records_held(),
            sb.outstanding());
@@ -220,7 +220,7 @@ task automatic test_probe_record_hold();
     send(make_packet(bytes));
   end
   probe_hold_check("one-beat packets");
-  check(drv.beats_accepted - accepted_prior == RECORD_DEPTH + 1, $sformatf(
+  check(drv.beats_accepted - accepted_prior == SPEC_RECORD_DEPTH + 1, $sformatf(
         "%0d one-beat packets taken with the event port low", drv.beats_accepted - accepted_prior));
   wait_cycles(rng.range(500, 3000));
   mon.hold_low = 0;
@@ -232,7 +232,7 @@ task automatic test_probe_record_hold();
   accepted_prior = drv.beats_accepted;
   send(run_packet(BEAT_BYTES * 120));
   probe_hold_check("every beat with events");
-  check(drv.beats_accepted - accepted_prior == RECORD_DEPTH && drv.in_packet, $sformatf(
+  check(drv.beats_accepted - accepted_prior == SPEC_RECORD_DEPTH && drv.in_packet, $sformatf(
         "%0d beats of a long packet taken with the event port low",
         drv.beats_accepted - accepted_prior
         ));

@@ -238,7 +238,7 @@ names no other size.
 | Burst beyond the slack of 16 events (24 events a beat) | intake throttled, nothing lost | first stall after 33 beats, 100 beats in 1,623 cycles with the event port busy 2,376 of 2,441 cycles, every event matched the model, then one beat per cycle again | make test (sig:slack_burst:129) |
 | Capacity | 4,096 signatures, every class full, random and structured | random, 4-byte counter, ASCII number and shared-prefix sets at full capacity in every class built with the first seed and matched the model | make test (sig:random_full:101, sig:structured_*:102-104, sig_model:selftest:1) |
 | Tests of the matcher | every test passes | 117 on the CI test list (60 top-level, among them 5 soak runs of 90,000 cycles mixing reloads, traffic, register accesses, stops and resets, and 7 specification probes; 52 unit and checker bench tests; 4 traffic runs of the gate bench at the layout size and at capacities 4, 8 and 4; the C model self-test), all passed in the final `.ci/run` | make test |
-| Mutants of the matcher | 30 rows, every row killed, equivalent or waived (at most two) | 30 rows: 28 killed, 1 proved equivalent by eqy (s22), 1 waived (s26), in the final `.ci/run`. s4, s19 and s40, killed by their unit benches, are proved equivalent to the matcher at the ports of `macl_sig_top` at the formal size | make mutants |
+| Mutants of the matcher | 30 rows, every row killed, equivalent or waived (at most two) | 30 rows: 28 killed, 2 proved equivalent (s22 by eqy, s26 by a sequential proof at the ports of `macl_sig_top`), none waived, in the final `.ci/run`. s4, s19 and s40, killed by their unit benches, are also proved equivalent to the matcher at the ports at the formal size | make mutants |
 | Line coverage of `rtl/sig` | 90 % per unit | 100 % in every unit (546 of 546 lines), final `.ci/run` | make coverage |
 | Branch coverage of `rtl/sig` | 90 % per unit | 100 % in every unit (198 of 198 branches) | make coverage |
 | Cover bins of the test plan | every bin hit | 83 of 83, same run | make coverage |
@@ -284,18 +284,21 @@ below. Cells counts the cells between the start and end pins.
 | Outputs | enable register to pay_ready_o | +1,115 | 3 |
 
 The matcher's unit layouts from `make pnr TOP=sig` are given below, in the
-form of the classifier's table. Three of the six units passed; the others are
-described in the known issues. The events unit's run time includes 30
-minutes in which it was stopped while CI ran.
+form of the classifier's table. The front end and the events unit were laid
+out from the tree of the matcher's mutant and S-box work, whose front end,
+hash, index, verify and events RTL is the same as this tree's, and the other
+four from this tree's register block split. Three of the six units passed;
+the others are described in the known issues. Run times are wall times on
+the 8-core machine shared with other layouts and builds.
 
 | Unit | Cells | Macros | Setup WC | Hold BC | Hold WC | Setup BC | Nets, unrouted | Router DRC | Run time | Result |
 |------|------:|--------|------:|------:|------:|------:|------|------:|------:|--------|
 | macl_sig_frontend (shipped size) | 1,986 | none | +104.4 | +15.8 | +76.7 | +280.0 | 3,172, 0 | 0 | 8 min | passed |
-| macl_sig_csr (shipped size) | 5,745 | none | +93.5 | +12.1 | +86.5 | +279.4 | 8,970, 0 | 0 | 18 min | passed |
-| macl_sig_verify | 3,985 | 28 fakeram7_2048x39 | | | | | | | | failed: detailed routing killed for memory at 14.5 GB, 40 % through its first pass |
-| macl_sig_index | 24,438 | 2 fakeram7_2048x39 | | | | | | | | stopped in detailed routing at 11.5 GB, 3,290 violations left in its second pass, so that the machine's memory would hold |
+| macl_sig_csr (shipped size) | 6,008 | none | +33.3 | +13.6 | +76.6 | +283.0 | 9,001, 0 | 0 | 94 min | passed |
+| macl_sig_verify | 3,985 | 28 fakeram7_2048x39 | +7.7 after global routing | | | | | @@VDRC@@ | @@VTIME@@ | not finished: @@VSTATE@@ |
+| macl_sig_index | 24,442 | 2 fakeram7_2048x39 | +50.3 after global routing | | | | | | | not finished: global routing without overflow, detailed routing not run (see known issues) |
 | macl_sig_events | 26,773 | none | +17.4 | +16.5 | +57.3 | +107.0 | 30,583, 0 | 0 | 89 min | passed |
-| macl_sig_hash | 32,395 | none | | | | | | | | stopped after 6 minutes to leave the machine to the others |
+| macl_sig_hash | 31,759 | none | +114.6 after global routing | | | | | | | not finished: global routing without overflow, detailed routing not run (see known issues) |
 
 ## Known issues
 
@@ -347,21 +350,23 @@ CI and be reported as a known failure. That list is empty.
   leaves before the B response of the write it races (BREADY held low),
   because the outcome after that write is not known yet. The update
   scoreboard checks those results against the visibility window instead.
-- The matcher's layout is not complete. `make pnr TOP=sig` lays out its six
-  units alone at the layout size (2-byte beats, capacities 256, 2,048 and
-  256; the front end and register block at the shipped size). The front
-  end, the register block and the events unit passed (table in the
-  matcher's section). The
-  verify unit's detailed routing was killed for memory at 14.5 GB, with two
-  other layouts beside it: its die of 482 by 396 um, sized for two rows of
-  seven facing macro pairs, holds only 3,985 cells, and the router's memory
-  follows the die. It needs a tighter macro array or the machine to itself.
-  The index unit's detailed routing was stopped at 11.5 GB with 3,290
-  violations left in its second pass, when the machine's memory ran out, and
-  the hash was not laid out, because the classifier's release layouts had
-  the machine first. The hash has 32,395 cells at the layout size, above the
-  30,000 that route in about an hour. The stopped-state gate and the delay lines of the top level
-  are in no unit layout.
+- The matcher's layout is not complete, after two attempts at each of the
+  three units that miss. `make pnr TOP=sig` lays out its six units alone at
+  the layout size (2-byte beats, capacities 256, 2,048 and 256; the front end
+  and register block at the shipped size). The front end, the register block
+  and the events unit passed (table in the matcher's section). The detailed
+  routing of the verify unit needs about 15 GB and runs for hours: its die of
+  482 by 396 um, sized for two rows of seven facing macro pairs, holds only
+  3,985 cells, and the router's memory and run time follow the die. Its
+  first attempt was killed for memory at 14.5 GB. The second @@VSECOND@@
+  A tighter macro array or a machine of its own is needed. The index
+  (24,442 cells) and the hash (31,759 cells) were placed, clock trees built
+  and globally routed without overflow, with +50.3 ps and +114.6 ps of setup
+  slack at WC after global routing, but their detailed routing, 11 to 12 GB
+  each, could not run beside the verify unit's. In the first attempt the
+  index stopped with 3,290 violations left in its second pass of detailed
+  routing, and the hash was stopped after 6 minutes. The stopped-state gate
+  and the delay lines of the top level are in no unit layout.
 - The matcher's H1 to H2 stage has only +59.7 ps of setup slack at WC
   before placement at full size, since the composite-field S-box replaced
   the tables (+627 ps with tables). The path runs from a window register with
@@ -384,11 +389,16 @@ CI and be reported as a known failure. That list is empty.
 - Three mutant rows of the matcher (s4 in the front end, s19 in verify, s40
   in the index) change nothing at the ports of `macl_sig_top`, as proved at
   the formal size (`dv/mutants/README.rst`, Section 8.5), so only their unit
-  benches kill them. The proofs were not run at the shipped size, and each
-  takes 7 to 10 minutes of CPU in `make mutants`.
+  benches kill them. The same kind of proof makes s26 equivalent. These
+  proofs were not run at the shipped size, and each takes 7 to 10 minutes of
+  CPU in `make mutants`.
 - The specification probes (`sig:framing_kinds:160` to `sig:record_hold:166`)
-  were not run against planted faults, so their power to fail is shown only
-  by their checks, not by a caught fault.
+  were run against seven faults planted in copies of the design (verification
+  plan, Table 12). The fault aimed at `enable_pulse` was caught by the bench's
+  closed-port check before any pulse, so the pulse check itself has not been
+  seen to fail, and `enable_race` had no fault of its own. `record_hold` took
+  its expected record count from the design package and missed a deeper
+  record FIFO; it now uses the specified 32.
 - The 1,024-deep entry tables fill half of each 2,048-word macro, so the
   matcher's 120 macros hold 9.6 Mbit for 5.2 Mbit of tables.
 - The matcher's top-level bench repeats about 40 lines of the classifier

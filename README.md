@@ -133,7 +133,7 @@ row says otherwise.
 | Layout of every unit: routed nets, router DRC, setup at WC and hold at BC after routing, 533 MHz | every net routed, no DRC violation, 0 ps or more | 7 of 7 units passed (table below) in one `make pnr` on the released tree, the stride bank alone first and the other six three at a time | make pnr |
 | Gate-level reset from X, synthesized layout netlist | every control output known | passed, key_ready_o high 4 cycles after reset | make netlist (netlist-reset) |
 | Gate-level update test, synthesized layout netlist | passes | passed: 3,601 results checked against the model with latency 16, each key type hitting each bank in each mode (456 to 1,266 hits), a rule rewritten with a new action and deleted (524 action checks), 34 doorbells with W to B in 2 to 6 cycles | make netlist (netlist-update) |
-| CI wall time, machine to itself | about half an hour | 27.7 minutes for both blocks (1,660 s on a fresh clone with an empty HOME and an empty compiler cache, with the layouts and syntheses of the machine stopped for its duration; every target started at once: lint 26 s, elab 31 s, formal 632 s, test 1,657 s, mutants 1,445 s for 71 rows, coverage 3 s after the tests); 12,897 s of CPU on 8 cores | .ci/run |
+| CI wall time, machine to itself | about half an hour | not met: 45.4 minutes for both blocks (2,724 s on a fresh clone with an empty HOME and an empty compiler cache, with the last 31 minutes of a unit layout's fill, reports and sign-off beside it; every target started at once: lint 36 s, elab 67 s, formal 871 s, test 2,608 s, mutants 2,724 s for 71 rows and 3 port proofs, coverage 5 s after the tests); 18,911 s of user CPU on 8 cores. The last run on an idle machine with fewer proofs and tests took 27.7 minutes | .ci/run |
 
 The worst setup path of each stage of the shipped build at WC before
 placement, from the same `make synth` run (`timing_stages.rpt`), is given
@@ -287,15 +287,15 @@ The matcher's unit layouts from `make pnr TOP=sig` are given below, in the
 form of the classifier's table. The front end and the events unit were laid
 out from the tree of the matcher's mutant and S-box work, whose front end,
 hash, index, verify and events RTL is the same as this tree's, and the other
-four from this tree's register block split. Three of the six units passed;
-the others are described in the known issues. Run times are wall times on
+four from this tree's register block split. Four of the six units passed;
+the index and the hash are described in the known issues. Run times are wall times on
 the 8-core machine shared with other layouts and builds.
 
 | Unit | Cells | Macros | Setup WC | Hold BC | Hold WC | Setup BC | Nets, unrouted | Router DRC | Run time | Result |
 |------|------:|--------|------:|------:|------:|------:|------|------:|------:|--------|
 | macl_sig_frontend (shipped size) | 1,986 | none | +104.4 | +15.8 | +76.7 | +280.0 | 3,172, 0 | 0 | 8 min | passed |
 | macl_sig_csr (shipped size) | 6,008 | none | +33.3 | +13.6 | +76.6 | +283.0 | 9,001, 0 | 0 | 94 min | passed |
-| macl_sig_verify | 3,985 | 28 fakeram7_2048x39 | +7.7 after global routing | | | | | @@VDRC@@ | @@VTIME@@ | not finished: @@VSTATE@@ |
+| macl_sig_verify | 3,985 | 28 fakeram7_2048x39 | +17.3 | +24.2 | +85.1 | +245.1 | 11,796, 0 | 0 | 239 min | passed |
 | macl_sig_index | 24,442 | 2 fakeram7_2048x39 | +50.3 after global routing | | | | | | | not finished: global routing without overflow, detailed routing not run (see known issues) |
 | macl_sig_events | 26,773 | none | +17.4 | +16.5 | +57.3 | +107.0 | 30,583, 0 | 0 | 89 min | passed |
 | macl_sig_hash | 31,759 | none | +114.6 after global routing | | | | | | | not finished: global routing without overflow, detailed routing not run (see known issues) |
@@ -338,34 +338,32 @@ CI and be reported as a known failure. That list is empty.
 - The atomic take-over of a checker bound set by Commit checkers is not in a
   proof, because at the formal size the checker hits lie outside the key. It
   is checked in simulation (upd:commit_shadow).
-- CI keeps the 8 cores busy for all of its 27.7 minutes, so it has little
-  margin against the half-hour aim, and a loaded machine stretches it (the
-  same work took 53 minutes beside a layout). Its longest chain is the
-  matcher's mutant s9, whose register block never starts the matcher, so its
-  test runs until the drain limit (784 s); on a machine slowed by about a
-  third it would reach the 900 s row limit, which counts as a failure, not a
-  kill. The 13 mutant rows of the matcher's register block each rebuild the
-  full top-level bench, from the compiler cache where it serves.
+- CI misses its half-hour aim: the final run took 45.4 minutes, with the
+  end of a unit layout beside it for its first 31 minutes. It keeps the 8
+  cores busy throughout (18,911 s of user CPU), so every added proof or test
+  lengthens it. The mutant target is the longest chain: the three port
+  proofs of the matcher (426 to 501 s each) run before the rows, and the 13
+  rows of the matcher's register block each rebuild the full top-level
+  bench. Running the port proofs beside the rows, or rows on a smaller
+  bench, would shorten it; neither was done.
 - The atomicity checker bound into the simulation benches skips a result that
   leaves before the B response of the write it races (BREADY held low),
   because the outcome after that write is not known yet. The update
   scoreboard checks those results against the visibility window instead.
-- The matcher's layout is not complete, after two attempts at each of the
-  three units that miss. `make pnr TOP=sig` lays out its six units alone at
-  the layout size (2-byte beats, capacities 256, 2,048 and 256; the front end
-  and register block at the shipped size). The front end, the register block
-  and the events unit passed (table in the matcher's section). The detailed
-  routing of the verify unit needs about 15 GB and runs for hours: its die of
-  482 by 396 um, sized for two rows of seven facing macro pairs, holds only
-  3,985 cells, and the router's memory and run time follow the die. Its
-  first attempt was killed for memory at 14.5 GB. The second @@VSECOND@@
-  A tighter macro array or a machine of its own is needed. The index
-  (24,442 cells) and the hash (31,759 cells) were placed, clock trees built
-  and globally routed without overflow, with +50.3 ps and +114.6 ps of setup
-  slack at WC after global routing, but their detailed routing, 11 to 12 GB
-  each, could not run beside the verify unit's. In the first attempt the
-  index stopped with 3,290 violations left in its second pass of detailed
-  routing, and the hash was stopped after 6 minutes. The stopped-state gate
+- The matcher's layout is not complete: the index and the hash miss after
+  two attempts each. `make pnr TOP=sig` lays out its six units alone at the
+  layout size (2-byte beats, capacities 256, 2,048 and 256; the front end and
+  register block at the shipped size). Four units passed (table in the
+  matcher's section). The index (24,442 cells) and the hash (31,759 cells)
+  were placed, given clock trees and globally routed without overflow, with
+  +50.3 ps and +114.6 ps of setup slack at WC after global routing, but their
+  detailed routing, 11 to 12 GB each, could not run beside the verify unit's,
+  which needed 16.8 GB and 168 minutes. In the first attempt the index
+  stopped with 3,290 violations left in its second pass of detailed routing,
+  and the hash was stopped after 6 minutes. The verify unit's die of 482 by
+  396 um, sized for two rows of seven facing macro pairs, holds only 3,985
+  cells, and the router's memory and run time follow the die, so a tighter
+  macro array would free the machine for the others. The stopped-state gate
   and the delay lines of the top level are in no unit layout.
 - The matcher's H1 to H2 stage has only +59.7 ps of setup slack at WC
   before placement at full size, since the composite-field S-box replaced

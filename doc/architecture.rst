@@ -182,8 +182,8 @@ written to all ones, then word 0 of both valid tables written to zeros.
 ``init_done`` then rises and keys are accepted.
 
 The engine raises ``slot_req`` while it has work. The front end then drops
-``key_ready_o`` for one cycle, at most once in BubbleSpacing cycles. Idle
-cycles serve the engine as well.
+``key_ready_o`` for one cycle, whether or not a key is offered, at most once in
+BubbleSpacing cycles. Idle cycles serve the engine as well.
 
 7 Readback
 ==========

@@ -199,11 +199,12 @@ credit is taken when a key is accepted and returned on the edge where its
 result is taken at the result port.
 
 The update engine needs empty pipeline slots to write the tables and to probe
-them. A cycle without an accepted key is such a slot. While the engine has work
-and no key is offered, idle cycles serve it. When keys are offered
-continuously, the key port drops ``key_ready_o`` for one cycle (a forced
-bubble), never more than once in any 16 consecutive cycles
-(BubbleSpacing). Forced bubbles occur only while the engine has work.
+them. A cycle without an accepted key is such a slot, so idle cycles serve the
+engine. While the engine has work, the key port also drops ``key_ready_o`` for
+one cycle (a forced bubble) as soon as the spacing allows, in a cycle in which
+the other conditions above hold. ``key_ready_o`` drops for a forced bubble
+whether or not a key is offered, and never more than once in any BubbleSpacing
+(16) consecutive cycles. Forced bubbles occur only while the engine has work.
 
 Throughput is therefore at least 15 keys in every 16 cycles while keys are
 offered continuously and results are taken at once, whatever the update load.
@@ -215,13 +216,15 @@ Results leave in acceptance order. A result is taken on a rising edge where
 ``res_valid_o`` and ``res_ready_i`` are both high, and the result fields are
 stable while ``res_valid_o`` is high and ``res_ready_i`` low.
 
-When ``res_ready_i`` is held high, the result of a key accepted on edge n is
-offered in the cycle after edge n+15 and taken on edge n+16: the latency is
-exactly 16 cycles, for every rule set and update load. When ``res_ready_i`` is
-low, results wait in the result buffer and intake stops once the credits run
-out. The latency never grows beyond 16 cycles for a key accepted while
-``res_ready_i`` is high, if ``res_ready_i`` stays high until its result is
-taken, because the buffered backlog always drains ahead of it.
+The result of a key accepted on edge n is due in the cycle after edge n+15.
+``res_valid_o`` is high in every cycle from the one in which the oldest result
+not yet taken is due until that result is taken. When ``res_ready_i`` is held
+high, the result is offered in the cycle after edge n+15 and taken on edge
+n+16: the latency is exactly 16 cycles, for every rule set and update load.
+When ``res_ready_i`` is low, results wait in the result buffer and intake stops
+once the credits run out. The latency never grows beyond 16 cycles for a key
+accepted while ``res_ready_i`` is high, if ``res_ready_i`` stays high until its
+result is taken, because the buffered backlog always drains ahead of it.
 
 8 Commands and visibility
 =========================
@@ -329,9 +332,9 @@ Table 6.
    ====  ==================  ========================================================
    1     QUEUE_FULL          Queue command while QUEUE_LEVEL equals QueueDepth
    2     READBACK_BUSY       Read rule while RB_STATUS.STATE is not IDLE
-   3     BAD_INDEX           Rule command or Read rule naming module 1 of a bank in
-                             IPv6 mode (after all earlier commands), or an index of
-                             4R or more
+   3     BAD_INDEX           Write rule, Delete rule, Write action or Read rule
+                             naming module 1 of a bank in IPv6 mode (after all
+                             earlier commands), or an index of 4R or more
    4     BAD_OPCODE          Unknown opcode
    ====  ==================  ========================================================
 
@@ -369,6 +372,11 @@ handshakes. Table 7 gives the responses.
    Write of a read-only register               SLVERR      None
    Write of an unmapped or unaligned address   SLVERR      None
    ==========================================  ==========  ======================================
+
+The R response is offered in the cycle after the AR handshake. The B response
+of a write other than DOORBELL is offered in the first or second cycle after
+the later of its AW and W handshakes. The B response of a doorbell follows
+within the bound of Section 8.2.
 
 A write takes effect no earlier than its W handshake and no later than its B
 handshake. A read of the same register whose AR handshake is on or before that
@@ -476,9 +484,10 @@ doorbell and to DONE when the rule has been read. Software then reads the
 readback registers, which keep their content until it writes RB_CTRL.RELEASE,
 and STATE returns to IDLE. RELEASE returns STATE to IDLE from DONE or
 SUPERSEDED and has no effect in IDLE or BUSY. A Read rule doorbell while STATE
-is not IDLE is refused with READBACK_BUSY. The readback registers hold the rule
-only in state DONE. In the other states they read with OKAY and undefined
-content.
+is not IDLE is refused with READBACK_BUSY. The readback registers (RB_SRC_VALUE0
+to RB_ACTION) and RB_STATUS.RULE_VALID hold the rule only in state DONE. In the
+other states they read with OKAY and undefined content. RB_STATUS.STATE, MODE
+and INDEX are defined in every state.
 
 A readback first waits until every older queued command for the same bank and
 row, and every older Set bank mode of the bank, has been written back. If,
@@ -490,15 +499,18 @@ of the other bank, never end a readback. Only the bank and the row are
 compared, so index ``{b, 1, r}`` in IPv4 mode supersedes a readback of
 ``{b, 0, r}``.
 
-The readback registers present the rule in the staging layout, with every
-value bit under a 0 mask bit read as 0. A port that was matched by a checker
-reads SPORT_USE or DPORT_USE 1, its checker number, and value and mask 0. An
-IPv4 rule reads 0 in the upper address words. RB_STATUS.RULE_VALID is the
-valid bit of the rule. A deleted rule reads back with RULE_VALID 0 and the
+The readback registers present the rule in the staging layout, with every value
+bit under a 0 mask bit read as 0. A port that was matched by a checker reads
+SPORT_USE or DPORT_USE 1, its checker number, and value and mask 0. A port that
+no checker matches reads its USE bit 0 and its checker number 0. An IPv4 rule
+reads 0 in the upper address words. In a reduced build, every field bit beyond
+the strides that the build uses (Section 5) reads 0. RB_STATUS.RULE_VALID is
+the valid bit of the rule. A deleted rule reads back with RULE_VALID 0 and the
 fields and action it had before the delete. After a Set bank mode of its bank,
 or for a rule never written since reset, RULE_VALID is 0 and the other fields
-are undefined. RB_STATUS.MODE and INDEX give the mode of the bank at the Read
-doorbell and the index read.
+are undefined. RB_STATUS.MODE and INDEX give the mode of the bank at the last
+accepted Read doorbell and the index it named. They keep these values in every
+state until the next accepted Read doorbell, and read 0 after reset.
 
 A readback takes one slot per table word and one for the valid bit (545 slots
 in IPv4 mode, 1,313 in IPv6 mode). While queued commands wait for write-back,
@@ -568,20 +580,23 @@ meet on one address or resource.
 ===========================
 
 ``rst_ni`` is asserted asynchronously and released synchronously inside the
-block after two clock edges. While the block is in reset, ``key_ready_o``,
-``res_valid_o``, ``irq_o`` and every AXI ready and valid output are low, so no
-port accepts a transfer.
+block after two clock edges. A reset pulse needs no clock edge inside it. While
+the block is in reset, ``key_ready_o``, ``res_valid_o``, ``irq_o`` and every
+AXI ready and valid output are low, so no port accepts a transfer.
 
 Reset empties the pipeline, the result buffer and the command queue, ends any
 readback (STATE IDLE), returns both banks to IPv4 mode and clears every
 register to its reset value. Keys in flight produce no result. The rule tables
 and the action memory are not reset. After reset the block writes every valid
-bit to 0, which takes a few cycles, and ``key_ready_o`` stays low until that is
-done (STATUS.INIT_DONE). A master may offer a key or an AXI transfer in the
-first cycle after ``rst_ni`` rises. The AXI handshake follows once the internal
-reset has ended, and the key handshake once initialization has ended. A
-doorbell taken before initialization ends gets its B response after it. After
-reset every rule reads as invalid and every action is undefined until written.
+bit to 0, and ``key_ready_o`` stays low until that is done (STATUS.INIT_DONE).
+``key_ready_o`` first rises in the cycle after the fourth rising edge of
+``clk_i`` after ``rst_ni`` rises, two edges for the reset synchronizer and two
+initialization slots, in every build. A master may offer a key or an AXI
+transfer in the first cycle after ``rst_ni`` rises. The AXI handshake follows
+once the internal reset has ended, and the key handshake once initialization
+has ended. A doorbell taken before initialization ends gets its B response
+after it. After reset every rule reads as invalid and every action is undefined
+until written.
 
 13 Simulation backdoor
 ======================

@@ -83,15 +83,15 @@ are OKAY (0) or SLVERR (2).
 ---------
 
 ``rst_ni`` is asserted asynchronously and released through a two-flop
-synchronizer, so the block leaves reset at the second rising edge of
-``clk_i`` after ``rst_ni`` rises. While the block is in reset, ``pay_ready_o``,
-``evt_valid_o``, ``irq_o`` and every AXI valid and ready output are low, so no
-port takes a transfer. A master may offer an AXI request in the first cycle
-after reset ends. The AXI ready outputs come from registers, so they rise one
-cycle later, and the handshake follows then. A reset ends every AXI
-transfer in progress. A write of which only the address or only the data has
-been taken is dropped, and a B response or read data not yet taken is not
-presented after reset.
+synchronizer, so the block leaves reset at the second rising edge of ``clk_i``
+after ``rst_ni`` rises. A reset pulse needs no clock edge inside it. While the
+block is in reset, ``pay_ready_o``, ``evt_valid_o``, ``irq_o`` and every AXI
+valid and ready output are low, so no port takes a transfer. A master may offer
+an AXI request in the first cycle after reset ends. The AXI ready outputs come
+from registers, so they rise one cycle later, and the handshake follows then. A
+reset ends every AXI transfer in progress. A write of which only the address or
+only the data has been taken is dropped, and a B response or read data not yet
+taken is not presented after reset.
 
 Reset clears every register of Section 9 to its reset value, clears the
 packet state, the record FIFO and every credit, and leaves the matcher
@@ -217,8 +217,9 @@ the port free.
 With ``evt_ready_i`` held high, the payload port accepts one beat per cycle
 whenever, over every run of consecutive accepted beats, the events that those
 beats yield exceed the number of beats by at most 16 (the record FIFO slack).
-Beyond that bound, or under backpressure on the event port, intake slows to
-the rate at which events leave. No event is ever lost or duplicated.
+Beats are counted in acceptance order, whatever the idle cycles between them.
+Beyond that bound, or under backpressure on the event port, intake slows to the
+rate at which events leave. No event is ever lost or duplicated.
 
 6. Hash and tables
 ==================
@@ -343,14 +344,15 @@ identical whenever software wrote them only through the table command.
 -----------------
 
 The matcher is stopped when ENABLE is clear, no packet is in progress at the
-payload port, no beat is in the pipeline, the record FIFO is empty and no
-event waits at the event port. STATUS.STOPPED shows this state. It rises at
-the earliest one cycle after the last event of the last packet leaves, and
-falls in the cycle after software sets ENABLE. An access is checked against
-the stopped state of the cycle in which it is decided, so a table, count or
-seed access is accepted exactly when a STATUS read issued in its place would
-return STOPPED set. An access that meets the rise of STOPPED is either
-refused for BUSY or carried out.
+payload port, no beat is in the pipeline, the record FIFO is empty and no event
+waits at the event port. STATUS.STOPPED shows this state. It is high from the
+cycle after the edge on which the last event of the last packet is taken, or
+from the cycle after the edge at which ENABLE clears, whichever is later, and
+falls in the cycle after software sets ENABLE. An access is checked against the
+stopped state of the cycle in which it is decided, so a table, count or seed
+access is accepted exactly when a STATUS read issued in its place would return
+STOPPED set. An access that meets the rise of STOPPED is either refused for
+BUSY or carried out.
 
 Table reads and writes, class counts and class seeds are accessible only in
 the stopped state, because every table copy's one port belongs to the lookups
@@ -381,18 +383,19 @@ Registers are 32 bits wide at word addresses. Byte strobes apply to every
 writable register, and the bytes not strobed keep their value. A write to
 TBL_CMD must strobe all four bytes. Reads of unused bits return 0.
 
-The block serves one AXI request at a time, and answers each within 8
-cycles of taking it, not counting cycles in which a response waits for the
-master. When a read and a write are both waiting, the write is served first.
-A write is waiting once both its address and its data have been taken, and a
-read that arrives while only one of them has been taken is served first. The
-B response of a write comes only after its effect is complete, so a read or a
-command issued after the B response sees it. In particular, after the B
-response of a TBL_CMD read the readback registers hold the new data, and
-after the B response of a TBL_CMD write every copy holds the new word. A
-write takes effect at the clock edge that presents its B response. A read
-returns the value that the register held in one cycle between its address
-handshake and its R response.
+The block serves one AXI request at a time, and answers each within 8 cycles of
+taking it, not counting cycles in which a response waits for the master. When a
+read and a write are both waiting, the write is served first. A write is
+waiting once both its address and its data have been taken, and a read that
+arrives while only one of them has been taken is served first. A write whose
+address and data are both taken after the AR handshake of a read, but before
+that read's R response, may be served before or after the read. The B response
+of a write comes only after its effect is complete, so a read or a command
+issued after the B response sees it. In particular, after the B response of a
+TBL_CMD read the readback registers hold the new data, and after the B response
+of a TBL_CMD write every copy holds the new word. A write takes effect at the
+clock edge that presents its B response. A read returns the value that the
+register held in one cycle between its address handshake and its R response.
 
 A refused access returns SLVERR, writes nothing, returns 0 as read data, and
 sets one bit of ERR_STATUS. The checks are made in the order of the table in

@@ -242,7 +242,8 @@ loads its tables through the registers.
    reset_first_cycle:122     An AXI access and a payload beat offered in the first cycle after reset
    random_init:123, 124      Random initial state, reset, load and traffic
    irq_counters:125          Interrupt edges, mask, PACKETS, MATCHES and FRAMING against the model
-   stopped_rise:133          STATUS.STOPPED first read as set in the cycle after the last event leaves
+   stopped_rise:133          STATUS.STOPPED never read as set before the cycle after the edge on which
+                             the last event is taken
    split_write:134           Writes with the address or the data held back while reads of the same
                              register are answered with the old value, and with the held channel
                              offered just after a read is taken, then the new value read

@@ -118,7 +118,7 @@ row says otherwise.
 | Doorbell to commit (W to B handshake, four doorbells back to back) | within 300 cycles | 2 to 6 cycles in IPv4 and IPv6 banks; the fourth write-back ends 972 to 974 cycles after its doorbell | make test (upd:burst4) |
 | Write-back of one entry after it reaches the head of the queue, saturating keys, readback sharing slots | at most 275 cycles (Write rule) and 35 cycles (other commands), interface specification Section 8.3 | 272 cycles for 30 Write rules, 32 cycles for 6 other commands; a full queue of four Write rules empty 1,090 cycles after its last doorbell (bound 1,100) | make test (upd:queue_drain) |
 | QUEUE_FULL refusal with software retrying at once | at most 275 cycles plus one retry | 267 cycles from the first refused W to the accepted W (89 refusals), retries 3 cycles apart | make test (upd:queue_drain) |
-| Tests | every test passes | 255 on the CI test list of both blocks (160 of the classifier, 95 of the signature matcher), all passed in the final `.ci/run`; 0 known failures | make test |
+| Tests | every test passes | 277 on the CI test list of both blocks (160 of the classifier, 117 of the signature matcher), all passed in the final `.ci/run`; 0 known failures | make test |
 | Line coverage of `rtl/` | 90 % per unit | 100 % in every unit (898 of 898 lines) after the exclusions, final `.ci/run` | make coverage |
 | Branch coverage of `rtl/` | 90 % per unit | 100 % in every unit (280 of 280 branches), same run | make coverage |
 | Cover bins of the test plan | every bin hit | 160 of 160, same run | make coverage |
@@ -397,6 +397,15 @@ CI and be reported as a known failure. That list is empty.
   seen to fail, and `enable_race` had no fault of its own. `record_hold` took
   its expected record count from the design package and missed a deeper
   record FIFO; it now uses the specified 32.
+- Some exact figures of the interface specifications are read from the RTL
+  and not checked exactly by any test. In the classifier's, the R response
+  and the B response of a write other than a doorbell (Section 9.1) are
+  bounded only by the bench's time-out, RB_STATUS.MODE and INDEX are
+  compared with the model in DONE only (Section 10), and the first rise of `key_ready_o` after the
+  fourth edge after reset (Section 12) is measured by make netlist but
+  checked by no test. In the matcher's, stopped_rise:133 checks only that
+  STATUS.STOPPED does not rise before the cycle that Section 8.1 gives. No
+  test of either block applies a reset pulse with no clock edge inside it.
 - The 1,024-deep entry tables fill half of each 2,048-word macro, so the
   matcher's 120 macros hold 9.6 Mbit for 5.2 Mbit of tables.
 - The matcher's top-level bench repeats about 40 lines of the classifier

@@ -403,13 +403,9 @@ runs and cover points of both are given in
 5 Results
 =========
 
-The figures of Table 5 come from one ``.ci/run`` over the CI test list of 158
-tests at the shipped size. In that run 156 tests passed, and
-top_macro:key_types and top_macro:index_edges failed on a fault of the
-per-rule atomicity checker, which read RAM arrays that the macro models
-replace. After the fix both tests were rerun into the same build and passed,
-and ``make coverage`` read the data of all 158. The figures are after the
-five exclusions of ``dv/coverage/exclusions.txt``.
+The figures of Table 5 come from the final ``.ci/run``, in which all 160
+tests of the classifier on the CI test list passed at the shipped size. The
+figures are after the five exclusions of ``dv/coverage/exclusions.txt``.
 
 .. table:: Table 5. Line and branch coverage by unit
 
@@ -417,21 +413,19 @@ five exclusions of ``dv/coverage/exclusions.txt``.
    Unit        Lines        Branches
    ==========  ===========  ==========
    common      47 of 47     34 of 34
-   csr         219 of 219   60 of 60
+   csr         228 of 228   64 of 64
    frontend    95 of 95     26 of 26
    range       9 of 9       6 of 6
    reduce      84 of 84     14 of 14
    resolver    63 of 63     16 of 16
    table       40 of 40     18 of 18
    update      332 of 332   102 of 102
-   Total       889 of 889   276 of 276
+   Total       898 of 898   280 of 280
    ==========  ===========  ==========
 
-All 160 cover bins were hit. In the same run 12 of the 14 proof files
-passed, and the bounded atomicity proof and the cover proof of the whole-set
-harness failed only because their work folders had the same name. The cover
-proof was renamed, and both then passed with ``sby -f``. The 41 mutant rows
-ended with 36 killed, 3 proved equivalent and 2 waived.
+All 160 cover bins were hit. In the same run all 14 proof files of the
+classifier passed, and the 41 mutant rows ended with 36 killed, 3 proved
+equivalent and 2 waived.
 
 6 Requirements trace
 ====================

@@ -124,21 +124,20 @@ listed. The model self-test (``sig_model:selftest:1``) is a C program and
 writes no data file. It is named in ``NOCOV_TESTS``, and a missing data file
 of any other test fails the check, as does a data file of a test named there.
 
-Table 3 gives the figures of a run of the block's tests before the final CI
-run, which the README quotes.
+Table 3 gives the figures of the final CI run, which the README quotes.
 
 .. table:: Table 3. Coverage results
 
    ============  ==============  ======  ==============  ======
    Unit          Lines           %       Branches        %
    ============  ==============  ======  ==============  ======
-   sig/csr       214 of 214      100.0   104 of 104      100.0
+   sig/csr       213 of 213      100.0   106 of 106      100.0
    sig/events    86 of 86        100.0   18 of 18        100.0
    sig/frontend  72 of 72        100.0   36 of 36        100.0
-   sig/hash      38 of 38        100.0   12 of 12        100.0
+   sig/hash      43 of 43        100.0   12 of 12        100.0
    sig/index     70 of 70        100.0   16 of 16        100.0
    sig/verify    61 of 61        100.0   12 of 12        100.0
-   Total         541 of 541      100.0   198 of 198      100.0
+   Total         545 of 545      100.0   200 of 200      100.0
    ============  ==============  ======  ==============  ======
 
 2.2 Exclusions

@@ -122,7 +122,7 @@ row says otherwise.
 | Line coverage of `rtl/` | 90 % per unit | 100 % in every unit (898 of 898 lines) after the exclusions, final `.ci/run` | make coverage |
 | Branch coverage of `rtl/` | 90 % per unit | 100 % in every unit (280 of 280 branches), same run | make coverage |
 | Cover bins of the test plan | every bin hit | 160 of 160, same run | make coverage |
-| Order, latency and progress proofs, formal size | complete | order, progress of intake and progress of the engine proved by k-induction (k = 18); every proof file of both blocks (28) passed in the final `.ci/run` | make formal |
+| Order, latency and progress proofs, formal size | complete | order, progress of intake and progress of the engine proved by k-induction (k = 18); every proof file of both blocks (30) passed in the final `.ci/run` | make formal |
 | Update atomicity proof, formal size | depth 90 or induction | complete by k-induction, two proofs: the whole committed rule set (doorbell k=6, state k=2, lookup k=15) and one rule at a time (k=4 to 16); cover points of review findings 4 and 10 reached; bounded port-level proof at depth 26 kept | make formal |
 | Mutants | every row killed, equivalent or waived (at most two) | 41 rows: 36 killed, 3 proved equivalent by eqy (m26, m27, m36), 2 waived (m30, m38), in the final `.ci/run` | make mutants |
 | Setup at WC, 533 MHz, before placement, shipped build | 0 ps or more | +587.8 ps, no violating endpoint, worst path from the engine queue head to key_ready_o (13 cells) | make synth |
@@ -133,7 +133,7 @@ row says otherwise.
 | Layout of every unit: routed nets, router DRC, setup at WC and hold at BC after routing, 533 MHz | every net routed, no DRC violation, 0 ps or more | 7 of 7 units passed (table below) in one `make pnr` on the released tree, the stride bank alone first and the other six three at a time | make pnr |
 | Gate-level reset from X, synthesized layout netlist | every control output known | passed, key_ready_o high 4 cycles after reset | make netlist (netlist-reset) |
 | Gate-level update test, synthesized layout netlist | passes | passed: 3,601 results checked against the model with latency 16, each key type hitting each bank in each mode (456 to 1,266 hits), a rule rewritten with a new action and deleted (524 action checks), 34 doorbells with W to B in 2 to 6 cycles | make netlist (netlist-update) |
-| CI wall time, machine to itself | about half an hour | not met: 45.4 minutes for both blocks (2,724 s on a fresh clone with an empty HOME and an empty compiler cache, with the last 31 minutes of a unit layout's fill, reports and sign-off beside it; every target started at once: lint 36 s, elab 67 s, formal 871 s, test 2,608 s, mutants 2,724 s for 71 rows and 3 port proofs, coverage 5 s after the tests); 18,911 s of user CPU on 8 cores. The last run on an idle machine with fewer proofs and tests took 27.7 minutes | .ci/run |
+| CI wall time, machine to itself | about half an hour | 17.4 minutes for both blocks (1,046 s on a fresh clone with an empty HOME and an empty compiler cache, nothing else running; every target started at once: lint 13 s, elab 18 s, formal 371 s, test 1,044 s, mutants 940 s for 71 rows and 3 port proofs, coverage 2 s after the tests); 7,813 s of user CPU on 8 cores. An earlier run with a unit layout beside it took 45.4 minutes | .ci/run |
 
 The worst setup path of each stage of the shipped build at WC before
 placement, from the same `make synth` run (`timing_stages.rpt`), is given
@@ -239,8 +239,8 @@ names no other size.
 | Capacity | 4,096 signatures, every class full, random and structured | random, 4-byte counter, ASCII number and shared-prefix sets at full capacity in every class built with the first seed and matched the model | make test (sig:random_full:101, sig:structured_*:102-104, sig_model:selftest:1) |
 | Tests of the matcher | every test passes | 117 on the CI test list (60 top-level, among them 5 soak runs of 90,000 cycles mixing reloads, traffic, register accesses, stops and resets, and 7 specification probes; 52 unit and checker bench tests; 4 traffic runs of the gate bench at the layout size and at capacities 4, 8 and 4; the C model self-test), all passed in the final `.ci/run` | make test |
 | Mutants of the matcher | 30 rows, every row killed, equivalent or waived (at most two) | 30 rows: 28 killed, 2 proved equivalent (s22 by eqy, s26 by a sequential proof at the ports of `macl_sig_top`), none waived, in the final `.ci/run`. s4, s19 and s40, killed by their unit benches, are also proved equivalent to the matcher at the ports at the formal size | make mutants |
-| Line coverage of `rtl/sig` | 90 % per unit | 100 % in every unit (546 of 546 lines), final `.ci/run` | make coverage |
-| Branch coverage of `rtl/sig` | 90 % per unit | 100 % in every unit (198 of 198 branches) | make coverage |
+| Line coverage of `rtl/sig` | 90 % per unit | 100 % in every unit (545 of 545 lines), final `.ci/run` | make coverage |
+| Branch coverage of `rtl/sig` | 90 % per unit | 100 % in every unit (200 of 200 branches) | make coverage |
 | Cover bins of the test plan | every bin hit | 83 of 83, same run | make coverage |
 | Event flow proof, formal size | complete | order, one end event per packet, credits, latency of 16 and progress proved by k-induction (k = 1, base depth 4); cover run to depth 40 | make formal |
 | Lookup path proofs, 2-byte beats, capacities 8, 16 and 8 | complete, or bounded with the depth stated | all 7 complete: index (latency, count gating, index below the count, pilot broadcast and readback) by k-induction (k = 6) and its formula by induction (k = 1); verify (hit exactly on a length and byte match, ID, latency, broadcast, readback) by k-induction (k = 4); hash against the specification's function in every lane and class and its two column proofs by k-induction (k = 2), with the MixColumns words and the second S-box layer cut and proved apart; about 5 minutes of CPU | make formal |
@@ -338,14 +338,13 @@ CI and be reported as a known failure. That list is empty.
 - The atomic take-over of a checker bound set by Commit checkers is not in a
   proof, because at the formal size the checker hits lie outside the key. It
   is checked in simulation (upd:commit_shadow).
-- CI misses its half-hour aim: the final run took 45.4 minutes, with the
-  end of a unit layout beside it for its first 31 minutes. It keeps the 8
-  cores busy throughout (18,911 s of user CPU), so every added proof or test
-  lengthens it. The mutant target is the longest chain: the three port
-  proofs of the matcher (426 to 501 s each) run before the rows, and the 13
-  rows of the matcher's register block each rebuild the full top-level
-  bench. Running the port proofs beside the rows, or rows on a smaller
-  bench, would shorten it; neither was done.
+- CI has little room left under its half-hour aim on a shared machine. It
+  keeps the 8 cores busy, and a run with a unit layout beside it took 45.4
+  minutes. The mutant target is the longest chain: the three port proofs of
+  the matcher run before the rows, and the 13 rows of the matcher's register
+  block each rebuild the full top-level bench. Running the port proofs
+  beside the rows, or rows on a smaller bench, would shorten it; neither was
+  done.
 - The atomicity checker bound into the simulation benches skips a result that
   leaves before the B response of the write it races (BREADY held low),
   because the outcome after that write is not known yet. The update

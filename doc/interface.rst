@@ -219,8 +219,8 @@ stable while ``res_valid_o`` is high and ``res_ready_i`` low.
 The result of a key accepted on edge n is due in the cycle after edge n+15.
 ``res_valid_o`` is high in every cycle from the one in which the oldest result
 not yet taken is due until that result is taken. When ``res_ready_i`` is held
-high, the result is offered in the cycle after edge n+15 and taken on edge
-n+16: the latency is exactly 16 cycles, for every rule set and update load.
+high, each result is offered when due and taken on edge n+16: the latency is
+exactly 16 cycles, for every rule set and update load.
 When ``res_ready_i`` is low, results wait in the result buffer and intake stops
 once the credits run out. The latency never grows beyond 16 cycles for a key
 accepted while ``res_ready_i`` is high, if ``res_ready_i`` stays high until its
@@ -509,8 +509,8 @@ the valid bit of the rule. A deleted rule reads back with RULE_VALID 0 and the
 fields and action it had before the delete. After a Set bank mode of its bank,
 or for a rule never written since reset, RULE_VALID is 0 and the other fields
 are undefined. RB_STATUS.MODE and INDEX give the mode of the bank at the last
-accepted Read doorbell and the index it named. They keep these values in every
-state until the next accepted Read doorbell, and read 0 after reset.
+accepted Read doorbell and the index it named. They keep these values until
+the next accepted Read doorbell, and read 0 after reset.
 
 A readback takes one slot per table word and one for the valid bit (545 slots
 in IPv4 mode, 1,313 in IPv6 mode). While queued commands wait for write-back,

@@ -400,9 +400,9 @@ CI and be reported as a known failure. That list is empty.
   and not checked exactly by any test. In the classifier's, the R response
   and the B response of a write other than a doorbell (Section 9.1) are
   bounded only by the bench's time-out, RB_STATUS.MODE and INDEX are
-  compared with the model in DONE only (Section 10), and the first rise of `key_ready_o` after the
-  fourth edge after reset (Section 12) is measured by make netlist but
-  checked by no test. In the matcher's, stopped_rise:133 checks only that
+  compared with the model in DONE only (Section 10), and the first rise of
+  `key_ready_o` after the fourth edge after reset (Section 12) is measured
+  by make netlist but checked by no test. In the matcher's, stopped_rise:133 checks only that
   STATUS.STOPPED does not rise before the cycle that Section 8.1 gives. No
   test of either block applies a reset pulse with no clock edge inside it.
 - The 1,024-deep entry tables fill half of each 2,048-word macro, so the

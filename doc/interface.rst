@@ -201,13 +201,19 @@ result is taken at the result port.
 The update engine needs empty pipeline slots to write the tables and to probe
 them. A cycle without an accepted key is such a slot, so idle cycles serve the
 engine. While the engine has work, the key port also drops ``key_ready_o`` for
-one cycle (a forced bubble) as soon as the spacing allows, in a cycle in which
-the other conditions above hold. ``key_ready_o`` drops for a forced bubble
-whether or not a key is offered, and never more than once in any BubbleSpacing
-(16) consecutive cycles. Forced bubbles occur only while the engine has work.
+one cycle (a forced bubble) in every cycle in which the other conditions above
+hold and no forced bubble fell in the BubbleSpacing - 1 (15) cycles before it
+since the last reset. ``key_ready_o`` drops for a forced bubble whether or not
+a key is offered. Two forced bubbles are therefore at least BubbleSpacing (16)
+cycles apart, and a forced bubble before a reset never delays one after it.
+Forced bubbles occur only while the engine has work.
 
 Throughput is therefore at least 15 keys in every 16 cycles while keys are
 offered continuously and results are taken at once, whatever the update load.
+
+A doorbell that takes a queue entry while the queue is empty and no readback
+is BUSY gives the engine work from the cycle in which its B response is first
+offered until the edge on which that entry is released (Section 8.3).
 
 7.2 Result handshake and latency
 --------------------------------
@@ -286,9 +292,10 @@ the number of occupied entries. A doorbell that needs an entry when all are
 occupied is refused.
 
 The write-back time of an entry is counted from the edge on which it reaches
-the head of the queue to the edge on which it is released and QUEUE_LEVEL
-falls. An entry reaches the head when the entry ahead of it is released, or
-at its commit if the queue is empty. Under a saturating key stream every slot
+the head of the queue to the edge on which it is released. QUEUE_LEVEL falls
+on that edge unless another doorbell takes an entry on the same edge. An
+entry reaches the head when the entry ahead of it is released, or at its
+commit if the queue is empty. Under a saturating key stream every slot
 is a forced bubble (Section 7.1), and a forced bubble reaches the update
 engine three edges after the key port. The first slot of an entry is forced
 at most BubbleSpacing cycles after the entry reaches the head, and each
@@ -594,9 +601,10 @@ bit to 0, and ``key_ready_o`` stays low until that is done (STATUS.INIT_DONE).
 initialization slots, in every build. A master may offer a key or an AXI
 transfer in the first cycle after ``rst_ni`` rises. The AXI handshake follows
 once the internal reset has ended, and the key handshake once initialization
-has ended. A doorbell taken before initialization ends gets its B response
-after it. After reset every rule reads as invalid and every action is undefined
-until written.
+has ended. No AXI handshake falls before the fourth edge, on which
+initialization ends, so a doorbell's B response is first offered in the cycle
+after the fifth edge at the earliest. After reset every rule reads as invalid
+and every action is undefined until written.
 
 13 Simulation backdoor
 ======================

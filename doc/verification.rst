@@ -285,6 +285,10 @@ Sections refer to the interface specification.
    87   Write-back time and QUEUE_FULL refusal    8.3       upd:queue_drain                           checked by the test against the bounds
         under saturating keys with a full queue
         and a readback sharing slots
+   88   Forced bubble in the cycle in which the   7.1, 12   top:bubble_reset,                         checked by the test
+        B response of the first doorbell after a            top_macro:bubble_reset
+        reset is offered, the next 16 cycles
+        later, bubbles before the reset ignored
    ===  ========================================  ========  ========================================  ============================================
 
 The window cover properties KeyAtWMinus2_C, KeyAtWMinus1_C, KeyAtW_C,

@@ -53,6 +53,7 @@ TESTS += top:switch_v6:83
 TESTS += top:readback_load:84
 TESTS += top:commit_then_write:85
 TESTS += top:shadow_after_b:86
+TESTS += top:bubble_reset:87
 
 # ----------------------------------------------------------------------------
 # Macro models at 256 rules per module
@@ -74,3 +75,4 @@ TESTS += top_macro:prefix:35
 TESTS += top_macro:full_range:36
 TESTS += top_macro:multi_checker:37
 TESTS += top_macro:empty:38
+TESTS += top_macro:bubble_reset:39

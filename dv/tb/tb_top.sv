@@ -476,6 +476,7 @@ module tb_top #(
       "readback_load":     test_readback_load();
       "commit_then_write": test_commit_then_write();
       "shadow_after_b":    test_shadow_after_b();
+      "bubble_reset":      test_bubble_reset();
       default:             fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -194,3 +194,238 @@
       drain();
     end
   endtask
+
+  // ==========================================================================
+  // First forced bubble after a reset
+  // ==========================================================================
+  // The key port first opens in the cycle after the fourth rising edge that
+  // follows the rise of rst_ni. Cycles are counted from 1, the cycle that
+  // ends on the first edge after the rise.
+  localparam int BubbleOpenCycle = 5;
+  localparam int BubbleRounds = 21;
+  localparam int BubbleRoundChecks = 8;
+
+  bit     bubble_ready       [$];
+  bit     bubble_valid       [$];
+  longint bubble_first_edge;
+  int     bubble_b_cycle;
+  int     bubble_delay;
+  int     bubble_code;
+  int     bubble_checks;
+  int     bubble_errors;
+  string  bubble_first_error;
+  bit     bubble_first_done;
+
+  function automatic void bubble_expect(bit condition, string message);
+    bubble_checks++;
+    if (condition) return;
+    bubble_errors++;
+    if (bubble_errors == 1) bubble_first_error = message;
+    $display("[%s] ERROR %s", test_name, message);
+  endfunction
+
+  function automatic longint bubble_edge(int cycle);
+    return bubble_first_edge + longint'(cycle) - 1;
+  endfunction
+
+  // Called in the time step in which rst_ni rises. The Write rule doorbell
+  // uses the staging registers as reset left them, because a staging write
+  // would hold it back past the chosen cycle. That rule matches every key
+  // with action 0.
+  task automatic bubble_sample(int delay);
+    int saved_delay;
+    int index;
+
+    bubble_ready.delete();
+    bubble_valid.delete();
+    bubble_b_cycle = 0;
+    bubble_delay   = delay;
+    bubble_code    = -1;
+    index          = rng.below(NumRules);
+
+    fork
+      begin
+        repeat (delay) @(posedge clk_i);
+        saved_delay       = env.axi.max_delay;
+        env.axi.max_delay = 0;
+        env.axi.doorbell(OP_WRITE_RULE, index, 0, 0, bubble_code);
+        env.axi.max_delay = saved_delay;
+        env.rs.add(index, '0);
+        env.rs.refresh();
+      end
+      begin
+        for (int cycle = 1; cycle <= 64 + delay; cycle++) begin
+          @(posedge clk_i);
+          if (cycle == 1) bubble_first_edge = longint'(tb_if.cycle);
+          bubble_ready.push_back(tb_if.key_ready_o === 1'b1);
+          bubble_valid.push_back(tb_if.key_valid_i === 1'b1);
+          if (bubble_b_cycle == 0 && tb_if.s_axi_bvalid_o === 1'b1) bubble_b_cycle = cycle;
+          if (bubble_b_cycle > 0 && cycle >= bubble_b_cycle + int'(BUBBLE_SPACING)) break;
+        end
+      end
+    join
+  endtask
+
+  // CTRL resets with INTAKE_EN set, so no CTRL write is made and the key port
+  // opens on its own in cycle BubbleOpenCycle. The other conditions of a
+  // forced bubble then hold in the B cycle of every round: the block answers
+  // a doorbell only after initialization, INTAKE_EN is 1, and results are
+  // taken at once, so at most 16 of the 17 credits are ever taken.
+  task automatic bubble_check(int round);
+    int            expected;
+    int            first_low;
+    int            next_low;
+    bit            valid_held;
+    bit            closed_before_open;
+    bit     [31:0] value;
+    string         observed;
+    longint        expected_edge;
+
+    check(bubble_b_cycle > 0, $sformatf(
+          "round %0d: no B response within %0d cycles of release", round, bubble_ready.size()));
+    expected      = bubble_b_cycle;
+    expected_edge = bubble_edge(expected);
+
+    // doorbell accepted
+    bubble_expect(bubble_code == 0, $sformatf(
+                  "round %0d: doorbell refused with code %0d", round, bubble_code));
+
+    // key port closed until initialization ends
+    closed_before_open = 1;
+    for (int cycle = 1; cycle < BubbleOpenCycle; cycle++) begin
+      if (bubble_ready[cycle-1]) closed_before_open = 0;
+    end
+    bubble_expect(
+        closed_before_open, $sformatf(
+        "round %0d: key_ready_o high before cycle %0d after release", round, BubbleOpenCycle));
+
+    // B response after initialization
+    bubble_expect(expected >= BubbleOpenCycle, $sformatf(
+                  "round %0d: B response offered in cycle %0d after release, before initialization ended",
+                  round,
+                  expected
+                  ));
+
+    // a key offered in every cycle
+    valid_held = 1;
+    foreach (bubble_valid[i]) if (i + 1 >= BubbleOpenCycle && !bubble_valid[i]) valid_held = 0;
+    bubble_expect(valid_held, $sformatf("round %0d: key_valid_i dropped after release", round));
+
+    // first forced bubble in the B cycle
+    first_low = 0;
+    for (int cycle = BubbleOpenCycle; cycle <= bubble_ready.size(); cycle++) begin
+      if (!bubble_ready[cycle-1]) begin
+        first_low = cycle;
+        break;
+      end
+    end
+    observed = (first_low == 0) ? "no cycle" : $sformatf("cycle %0d", bubble_edge(first_low));
+    bubble_expect(first_low == expected, $sformatf(
+                  "round %0d: first forced bubble expected in cycle %0d (B response first offered), observed in %s",
+                  round,
+                  expected_edge,
+                  observed
+                  ));
+
+    // next one BubbleSpacing cycles later
+    next_low = 0;
+    for (int cycle = expected + 1; cycle <= bubble_ready.size(); cycle++) begin
+      if (!bubble_ready[cycle-1]) begin
+        next_low = cycle;
+        break;
+      end
+    end
+    observed = (next_low == 0) ? "no cycle" : $sformatf("cycle %0d", bubble_edge(next_low));
+    bubble_expect(next_low == expected + int'(BUBBLE_SPACING), $sformatf(
+                  "round %0d: second forced bubble expected in cycle %0d, observed in %s",
+                  round,
+                  expected_edge + BUBBLE_SPACING,
+                  observed
+                  ));
+
+    // The entry needs 17 slots and has had two, so it is still queued
+    env.axi.read_reg(REG_STATUS, value);
+    bubble_expect(value[STATUS_QUEUE_LEVEL_LSB+:3] == 3'd1, $sformatf(
+                  "round %0d: QUEUE_LEVEL %0d after the second forced bubble, expected 1",
+                  round,
+                  value[STATUS_QUEUE_LEVEL_LSB+:3]
+                  ));
+    env.axi.read_reg(REG_CTRL, value);
+    bubble_expect(value == 32'h1, $sformatf("round %0d: CTRL reads %h after reset", round, value));
+
+    $display(
+        "[%s] round %0d: doorbell offered in cycle %0d after release, B in cycle %0d, forced bubbles in cycles %0d and %0d (expected %0d and %0d)",
+        test_name, round, bubble_delay + 1, expected, first_low, next_low, expected,
+        expected + int'(BUBBLE_SPACING));
+  endtask
+
+  // Round 0 starts from the reset of start_up, with random initial state, so
+  // it runs beside the STATUS polls that end start_up. Those use the read
+  // channel only.
+  initial begin
+    @(posedge clk_i);
+    if (test_name == "bubble_reset") begin
+      env.drv.valid_percent = 100;
+      env.drv.keys_left     = -1;
+      env.drv.enable        = 1;
+      wait (tb_if.rst_ni === 1'b1);
+      bubble_sample(0);
+      bubble_first_done = 1;
+    end
+  end
+
+  // Each later round rings Write rule doorbells under a saturating key
+  // stream, resets within 15 cycles of a forced bubble, and rings one more
+  // doorbell 0 to 20 cycles after the release.
+  task automatic test_bubble_reset();
+    int     gap;
+    int     doorbells;
+    int     close_rounds;
+    longint bubble_seen;
+    longint reset_edge;
+    longint distance;
+
+    env.mon.ready_percent = 100;
+    env.mon.hold_low      = 0;
+    wait (bubble_first_done);
+    bubble_check(0);
+
+    for (int round = 1; round <= BubbleRounds; round++) begin
+      doorbells = 1 + rng.below(2);
+      for (int n = 0; n < doorbells; n++) begin
+        env.axi.write_rule(rng.below(NumRules), env.rgen.gen_rule(MODE_IPV4));
+      end
+
+      // forced bubble before the reset
+      bubble_seen = -1;
+      for (int cycle = 0; cycle < 4 * BUBBLE_SPACING && bubble_seen < 0; cycle++) begin
+        @(posedge clk_i);
+        if (tb_if.key_valid_i === 1'b1 && tb_if.key_ready_o === 1'b0) bubble_seen = tb_if.cycle;
+      end
+      bubble_expect(bubble_seen >= 0, $sformatf(
+                    "round %0d: no forced bubble seen before the reset", round));
+
+      gap = (7 * round) % BUBBLE_SPACING;
+      repeat (gap) @(posedge clk_i);
+      reset_edge = longint'(tb_if.cycle);
+      apply_reset(1 + rng.below(3));
+      env.rs.clear();
+      env.rs.refresh();
+      bubble_sample(round - 1);
+      bubble_check(round);
+      distance = bubble_edge(bubble_b_cycle) - bubble_seen;
+      if (distance < BUBBLE_SPACING) close_rounds++;
+      $display(
+          "[%s] round %0d: reset %0d cycles after the forced bubble of cycle %0d, which is %0d cycles before the B cycle",
+          test_name, round, reset_edge - bubble_seen, bubble_seen, distance);
+    end
+
+    $display(
+        "[%s] %0d rounds, %0d with fewer than %0d cycles between the bubbles around the reset, %0d bubble checks, %0d failed",
+        test_name, BubbleRounds + 1, close_rounds, BUBBLE_SPACING, bubble_checks, bubble_errors);
+    check(bubble_checks == BubbleRounds * (BubbleRoundChecks + 1) + BubbleRoundChecks, $sformatf(
+          "%0d bubble checks made", bubble_checks));
+    check(bubble_errors == 0, $sformatf(
+          "%0d bubble checks failed, first: %s", bubble_errors, bubble_first_error));
+    stop_keys();
+  endtask

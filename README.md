@@ -399,12 +399,19 @@ CI and be reported as a known failure. That list is empty.
 - Some exact figures of the interface specifications are read from the RTL
   and not checked exactly by any test. In the classifier's, the R response
   and the B response of a write other than a doorbell (Section 9.1) are
-  bounded only by the bench's time-out, RB_STATUS.MODE and INDEX are
-  compared with the model in DONE only (Section 10), and the first rise of
-  `key_ready_o` after the fourth edge after reset (Section 12) is measured
-  by make netlist but checked by no test. In the matcher's, stopped_rise:133 checks only that
-  STATUS.STOPPED does not rise before the cycle that Section 8.1 gives. No
-  test of either block applies a reset pulse with no clock edge inside it.
+  bounded only by the bench's time-out, and RB_STATUS.MODE and INDEX are
+  compared with the model in DONE only (Section 10). In the matcher's,
+  stopped_rise:133 checks only that STATUS.STOPPED does not rise before the
+  cycle that Section 8.1 gives. No test of either block applies a reset pulse
+  with no clock edge inside it.
+- The exact cycle of a forced bubble (classifier interface specification,
+  Section 7.1) is checked only by `top:bubble_reset` and
+  `top_macro:bubble_reset`, for the first two bubbles of a doorbell rung after
+  a reset. Elsewhere the port checker checks only that forced bubbles are at
+  least 16 cycles apart and fall only while updates are expected, so a bubble
+  held back or left out under load is seen only through the write-back bounds.
+- `make mutants` with an `ONLY` pattern that selects no row reports 0 passed,
+  0 failed and exits with success. CI sets no pattern.
 - The 1,024-deep entry tables fill half of each 2,048-word macro, so the
   matcher's 120 macros hold 9.6 Mbit for 5.2 Mbit of tables.
 - The matcher's top-level bench repeats about 40 lines of the classifier

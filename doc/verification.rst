@@ -407,7 +407,7 @@ runs and cover points of both are given in
 5 Results
 =========
 
-The figures of Table 5 come from the final ``.ci/run``, in which all 160
+The figures of Table 5 come from the final ``.ci/run``, in which all 162
 tests of the classifier on the CI test list passed at the shipped size. The
 figures are after the five exclusions of ``dv/coverage/exclusions.txt``.
 

@@ -118,13 +118,13 @@ row says otherwise.
 | Doorbell to commit (W to B handshake, four doorbells back to back) | within 300 cycles | 2 to 6 cycles in IPv4 and IPv6 banks; the fourth write-back ends 972 to 974 cycles after its doorbell | make test (upd:burst4) |
 | Write-back of one entry after it reaches the head of the queue, saturating keys, readback sharing slots | at most 275 cycles (Write rule) and 35 cycles (other commands), interface specification Section 8.3 | 272 cycles for 30 Write rules, 32 cycles for 6 other commands; a full queue of four Write rules empty 1,090 cycles after its last doorbell (bound 1,100) | make test (upd:queue_drain) |
 | QUEUE_FULL refusal with software retrying at once | at most 275 cycles plus one retry | 267 cycles from the first refused W to the accepted W (89 refusals), retries 3 cycles apart | make test (upd:queue_drain) |
-| Tests | every test passes | 277 on the CI test list of both blocks (160 of the classifier, 117 of the signature matcher), all passed in the final `.ci/run`; 0 known failures | make test |
+| Tests | every test passes | 279 on the CI test list of both blocks (162 of the classifier, 117 of the signature matcher), all passed in the final `.ci/run`; 0 known failures | make test |
 | Line coverage of `rtl/` | 90 % per unit | 100 % in every unit (898 of 898 lines) after the exclusions, final `.ci/run` | make coverage |
 | Branch coverage of `rtl/` | 90 % per unit | 100 % in every unit (280 of 280 branches), same run | make coverage |
 | Cover bins of the test plan | every bin hit | 160 of 160, same run | make coverage |
 | Order, latency and progress proofs, formal size | complete | order, progress of intake and progress of the engine proved by k-induction (k = 18); every proof file of both blocks (30) passed in the final `.ci/run` | make formal |
 | Update atomicity proof, formal size | depth 90 or induction | complete by k-induction, two proofs: the whole committed rule set (doorbell k=6, state k=2, lookup k=15) and one rule at a time (k=4 to 16); cover points of review findings 4 and 10 reached; bounded port-level proof at depth 26 kept | make formal |
-| Mutants | every row killed, equivalent or waived (at most two) | 41 rows: 36 killed, 3 proved equivalent by eqy (m26, m27, m36), 2 waived (m30, m38), in the final `.ci/run` | make mutants |
+| Mutants | every row killed, equivalent or waived (at most two) | 42 rows: 37 killed, 3 proved equivalent by eqy (m26, m27, m36), 2 waived (m30, m38), in the final `.ci/run` | make mutants |
 | Setup at WC, 533 MHz, before placement, shipped build | 0 ps or more | +587.8 ps, no violating endpoint, worst path from the engine queue head to key_ready_o (13 cells) | make synth |
 | Hold at BC before placement, shipped build | 0 ps or more | -25.4 ps on 2,981 endpoints with ideal clocks, left to hold repair after clock tree synthesis | make synth |
 | Standard cells and macros, shipped build | none | 220,410 cells (30,032 um2), 2,688 fakeregfile_64x64 and 2 fakeram7_2048x39 (635,981 um2) | make synth |
@@ -133,7 +133,7 @@ row says otherwise.
 | Layout of every unit: routed nets, router DRC, setup at WC and hold at BC after routing, 533 MHz | every net routed, no DRC violation, 0 ps or more | 7 of 7 units passed (table below) in one `make pnr` on the released tree, the stride bank alone first and the other six three at a time | make pnr |
 | Gate-level reset from X, synthesized layout netlist | every control output known | passed, key_ready_o high 4 cycles after reset | make netlist (netlist-reset) |
 | Gate-level update test, synthesized layout netlist | passes | passed: 3,601 results checked against the model with latency 16, each key type hitting each bank in each mode (456 to 1,266 hits), a rule rewritten with a new action and deleted (524 action checks), 34 doorbells with W to B in 2 to 6 cycles | make netlist (netlist-update) |
-| CI wall time, machine to itself | about half an hour | 17.4 minutes for both blocks (1,046 s on a fresh clone with an empty HOME and an empty compiler cache, nothing else running; every target started at once: lint 13 s, elab 18 s, formal 371 s, test 1,044 s, mutants 940 s for 71 rows and 3 port proofs, coverage 2 s after the tests); 7,813 s of user CPU on 8 cores. An earlier run with a unit layout beside it took 45.4 minutes | .ci/run |
+| CI wall time, machine to itself | about half an hour | 22.8 minutes for both blocks (1,369 s on a fresh clone with an empty HOME and an empty compiler cache, nothing else running; every target started at once: lint 21 s, elab 24 s, formal 450 s, test 1,366 s, mutants 1,251 s for 72 rows and 3 port proofs, coverage 3 s after the tests); 10,110 s of user CPU on 8 cores. An earlier run with a unit layout beside it took 45.4 minutes | .ci/run |
 
 The worst setup path of each stage of the shipped build at WC before
 placement, from the same `make synth` run (`timing_stages.rpt`), is given

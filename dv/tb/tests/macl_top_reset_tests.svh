@@ -228,6 +228,18 @@
     return bubble_first_edge + longint'(cycle) - 1;
   endfunction
 
+  // First cycle from the given one with key_ready_o low, 0 if none
+  function automatic int bubble_first_low(int from);
+    for (int cycle = from; cycle <= bubble_ready.size(); cycle++) begin
+      if (!bubble_ready[cycle-1]) return cycle;
+    end
+    return 0;
+  endfunction
+
+  function automatic string bubble_where(int cycle);
+    return (cycle == 0) ? "no cycle" : $sformatf("cycle %0d", bubble_edge(cycle));
+  endfunction
+
   // Called in the time step in which rst_ni rises. The Write rule doorbell
   // uses the staging registers as reset left them, because a staging write
   // would hold it back past the chosen cycle. That rule matches every key
@@ -278,7 +290,6 @@
     bit            valid_held;
     bit            closed_before_open;
     bit     [31:0] value;
-    string         observed;
     longint        expected_edge;
 
     check(bubble_b_cycle > 0, $sformatf(
@@ -312,35 +323,21 @@
     bubble_expect(valid_held, $sformatf("round %0d: key_valid_i dropped after release", round));
 
     // first forced bubble in the B cycle
-    first_low = 0;
-    for (int cycle = BubbleOpenCycle; cycle <= bubble_ready.size(); cycle++) begin
-      if (!bubble_ready[cycle-1]) begin
-        first_low = cycle;
-        break;
-      end
-    end
-    observed = (first_low == 0) ? "no cycle" : $sformatf("cycle %0d", bubble_edge(first_low));
+    first_low = bubble_first_low(BubbleOpenCycle);
     bubble_expect(first_low == expected, $sformatf(
                   "round %0d: first forced bubble expected in cycle %0d (B response first offered), observed in %s",
                   round,
                   expected_edge,
-                  observed
+                  bubble_where(first_low)
                   ));
 
     // next one BubbleSpacing cycles later
-    next_low = 0;
-    for (int cycle = expected + 1; cycle <= bubble_ready.size(); cycle++) begin
-      if (!bubble_ready[cycle-1]) begin
-        next_low = cycle;
-        break;
-      end
-    end
-    observed = (next_low == 0) ? "no cycle" : $sformatf("cycle %0d", bubble_edge(next_low));
+    next_low = bubble_first_low(expected + 1);
     bubble_expect(next_low == expected + int'(BUBBLE_SPACING), $sformatf(
                   "round %0d: second forced bubble expected in cycle %0d, observed in %s",
                   round,
                   expected_edge + BUBBLE_SPACING,
-                  observed
+                  bubble_where(next_low)
                   ));
 
     // The entry needs 17 slots and has had two, so it is still queued
